@@ -27,8 +27,8 @@ port                 dir    type             meaning
 The key and result ports follow the usual valid/ready rules. A valid output holds its data
 until it is taken, and a key offer may be withdrawn or changed at any cycle, because only
 the cycle of the handshake counts. ``key_ready_o`` and every AXI4-Lite ready output are
-registers, and all are low while ``rst_ni`` is low and during the initialisation walk
-(``key_ready_o``) or the first cycle after reset (AXI4-Lite).
+driven only by registers, so no ready depends on an input in the same cycle. All are low
+while ``rst_ni`` is low, and ``key_ready_o`` stays low during the initialisation walk.
 
 Results leave in acceptance order, exactly one per accepted key. A key accepted in the same
 cycle as any register or command access sees the rule set of its generation only.
@@ -38,9 +38,10 @@ AXI4-Lite
 
 The slave has a 12-bit byte address and 32-bit data. It takes one write and one read at a
 time. A write needs both its address and its data, which may arrive in either order or
-together, and answers on the B channel. Byte strobes are ignored, so every write writes the
-whole word. Reads and writes are independent, and when a read and a write reach the block
-in the same cycle, the write takes effect first. Every access answers within a few cycles,
+together, and answers on the B channel. Byte strobes and protection bits are ignored, so
+every write writes the whole word. Reads and writes are independent. A read whose address
+is taken in the same cycle as the later half of a write, or after it, sees the write's
+effect. Every access answers within a few cycles,
 whatever the state of the engine, because no access waits for the command processor.
 
 Responses are OKAY, except SLVERR for a write to a full command FIFO, for a command data
@@ -162,7 +163,8 @@ These are the places where requests meet on one address or resource, and their o
 * **Command FIFO.** A write that finds the FIFO full is dropped with SLVERR and sets the
   overflow bit. After a dropped write, ``CMD_DATA`` writes are dropped with SLVERR and set
   the overflow bit until a ``CMD_HEADER`` write is accepted; that header then aborts the
-  short command. A pop by the parser and a write in the same cycle both take effect.
+  short command. A write is refused when the FIFO is full in its cycle, even if the parser
+  pops a word in the same cycle, so the bus response never depends on the processor.
 * **Response FIFO.** A full response FIFO stops the command processor and nothing else. A
   read of ``RSP_RESULT`` and a push in the same cycle both take effect; the read pops the
   older response.

@@ -161,12 +161,12 @@ Acceptance
 ----------
 
 A key is accepted in a cycle in which ``key_valid_i`` and ``key_ready_o`` are both high.
-``key_ready_o`` is a register output. It is high when the initialisation walk has finished,
-a reorder entry is free, and fewer than eight keys are between acceptance and the end of
-their dispatch (the credit count). The accepted key gets the next reorder index as its seq
-and the active generation as its stamp. In the same cycle the in-flight count of that
-generation is incremented, the default table read for its set and generation is started and
-the CAM search is launched. The key enters mask-and-hash in the next cycle.
+``key_ready_o`` is driven only by registers. It is high when the initialisation walk has
+finished, a reorder entry is free, and fewer than eight keys are between acceptance and the
+end of their dispatch (the credit count). The accepted key gets the next reorder index as
+its seq and the active generation as its stamp, and the in-flight count of that generation
+is incremented. The key is then held in the accept register, from which the default-table
+read and the CAM search start and the key enters mask-and-hash.
 
 The segment between acceptance and the dispatcher never stalls. Keys leave the Bloom stage
 into the dispatcher's input buffer, which holds the seven keys that the credits allow
@@ -227,8 +227,10 @@ valid bit for the probe's generation is set, its tuple equals the probe's tuple 
 stored key equals the probe key masked with the probe's prefix lengths. The bank keeps a
 running best of the matches of the current key, by rank, and on the key's last probe pushes
 one ``cza_bank_result_t`` (seq and best result, a miss when nothing matched) into its
-in-order result FIFO. The bank takes a probe only while the FIFO has room for every result
-that its pipeline can still produce.
+in-order result FIFO. The bank's room signal in cycle t lets the dispatcher take one probe
+from the queue in cycle t, which reaches the bank in cycle t+1, so room counts that probe
+in flight as well as every result that the bank's pipeline can still produce. Update
+accesses need no room, because they produce no result.
 
 An update access takes the bank for one cycle and answers with one ``cza_bank_rsp_t``. The
 accesses are these.

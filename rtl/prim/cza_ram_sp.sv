@@ -15,13 +15,15 @@ module cza_ram_sp #(
   localparam int unsigned MACRO_WIDTH = 256;
 
 `ifdef CZA_ASAP7_MACROS
-  localparam bit USE_MACRO = (DEPTH * WIDTH > 4096) && (DEPTH % MACRO_DEPTH == 0);
+  // a shallower array sits in the low words of one macro row
+  localparam bit USE_MACRO = (DEPTH * WIDTH > 4096)
+                             && ((DEPTH % MACRO_DEPTH == 0) || (DEPTH < MACRO_DEPTH));
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif
 
   if (USE_MACRO) begin : g_macro
-    localparam int unsigned TILE_ROWS = DEPTH / MACRO_DEPTH;
+    localparam int unsigned TILE_ROWS = (DEPTH < MACRO_DEPTH) ? 1 : DEPTH / MACRO_DEPTH;
     localparam int unsigned TILE_COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
     localparam int unsigned PADDED_W = TILE_COLUMNS * MACRO_WIDTH;
     localparam int unsigned SELECT_W = (TILE_ROWS <= 1) ? 1 : $clog2(TILE_ROWS);
@@ -30,8 +32,10 @@ module cza_ram_sp #(
     logic [TILE_ROWS-1:0][PADDED_W-1:0] tile_read;
     logic [SELECT_W-1:0] read_select;
     logic [SELECT_W-1:0] address_select;
+    logic [7:0] macro_address;
 
     assign padded_write = PADDED_W'(write_data_i);
+    assign macro_address = 8'(address_i);
 
     if (TILE_ROWS > 1) begin : g_select
       assign address_select = address_i[ADDR_W-1-:SELECT_W];
@@ -51,7 +55,7 @@ module cza_ram_sp #(
           .clk(clk_i),
           .ce_in(enable_i && (address_select == SELECT_W'(r))),
           .we_in(write_i),
-          .addr_in(address_i[7:0]),
+          .addr_in(macro_address),
           .wd_in(padded_write[c*MACRO_WIDTH+:MACRO_WIDTH]),
           .rd_out(tile_read[r][c*MACRO_WIDTH+:MACRO_WIDTH])
         );
