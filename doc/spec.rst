@@ -248,6 +248,9 @@ settle         sets the slot's bit of generation ``!g`` to its bit of generation
                where ``g`` is the request's generation field
 =============  ==========================================================================
 
+Every response carries the row's valid bits as they were before the access. The match
+flags and alternates are defined only for search, and the contents only for read.
+
 A valid write never sets a bit of a slot whose contents the same command did not write.
 Settle is used only by cleanup. Because probes and update accesses of a bank pass through
 one port in order, a probe issued after an access sees its effect and a probe issued
