@@ -393,6 +393,7 @@ zero. It then walks the touched list in record order.
   The active field already holds the last action staged in the transaction, so writing it
   again could put back a superseded action.
 
+The protocol of this section is model-checked (see *Update protocol model*).
 Counters are decremented by record kind and never from a slot's current bits, because a
 slot can be freed, reused and deleted again within one transaction. Every command that
 arrives after a commit, a second commit included, waits until cleanup has finished.
@@ -405,13 +406,16 @@ Counting Bloom shadow
 
 Every Bloom bit has a 4-bit counter in a single-port RAM owned by the update engine, one
 256-bit word of 64 counters per Bloom word. Counters saturate at 15, and a saturated
-counter is never decremented, so its bit stays set. That can only add false positives.
+counter is never decremented, so its bit stays set. That can only add false positives. The
+shadow runs one read-modify-write at a time, so an operation never reads a word that an
+earlier one has yet to write, which would lose a decrement.
 
 In-flight counts and the drain barrier
 --------------------------------------
 
 The engine counts keys per generation from acceptance to the cycle in which their result
-is taken at the output. It also counts accepted and emitted keys, and the drain barrier of
+is taken at the output. The count goes up in the cycle in which the key is stamped, so
+cleanup's test for zero also covers a key accepted in the cycle of the flip. It also counts accepted and emitted keys, and the drain barrier of
 a relocation waits until the emitted count reaches the accepted count recorded when the
 copy's write response arrived.
 
