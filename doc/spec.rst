@@ -317,7 +317,8 @@ only the processor. Software reads ``RSP_HEAD`` to see the oldest response and r
 ``RSP_RESULT`` to take its result word and pop it.
 
 Commands are checked in this order: opcode, length, arguments, then state (transaction
-full, tuple busy, not found, full). A command that fails a check changes nothing.
+full, tuple busy, not found, full). A command that fails a check changes nothing. Add does
+not look for a duplicate of the rule it places.
 
 Add
 ---
@@ -341,9 +342,14 @@ has left the engine (the drain barrier), and then frees the original slot by ove
 with the next step's entry. The last step writes the new rule into the slot that the first
 resident left. Relocations keep the Bloom and counter state, and need no touched record.
 
-When no chain exists within the depth, the rule goes to a free CAM entry with its tuple
-mask, staged in the next generation with an add record. When the CAM is also full, the
-command answers FULL and changes nothing.
+When no chain exists within the depth, the rule goes to the lowest free CAM entry with its
+tuple mask, staged in the next generation with an add record. Such a rule sets no Bloom bit
+and no counter, because the CAM is searched for every key, but it counts as an entry of its
+tuple. When the CAM is also full, the command answers FULL and changes nothing.
+
+Relocation moves only committed entries, so inside one transaction the rules added by that
+transaction can fill buckets that no chain can then empty. Software that loads a large rule
+set commits it in parts (the touched list bounds a transaction at 512 records anyway).
 
 Add ternary
 -----------
@@ -361,7 +367,9 @@ in the next generation, clears its next-generation bit with a valid write and ap
 delete record holding the tuple, hash A and location. An entry valid in both generations
 becomes valid in the current one only and stays occupied until cleanup. An entry added in
 the same transaction becomes free at once and can be reused, because no key can see it. No
-counter is decremented before cleanup. A rule that is not found answers NOT_FOUND. Delete
+counter is decremented before cleanup. When neither bucket holds the rule, the CAM entries
+that hold tuple rules of that tuple are searched for it, one per cycle. A rule that is not
+found answers NOT_FOUND. Delete
 ternary clears the next bit of the CAM entry at the given index when its rule ID matches,
 and answers NOT_FOUND otherwise.
 
@@ -430,8 +438,10 @@ synchronised internally for its release, and no port accepts a transfer while th
 behind it is in reset, because every ready output is a register cleared by reset.
 
 RAM contents survive reset, so an initialisation walk then clears the Bloom arrays and the
-counting-Bloom shadow, and writes deny into every default-table field. It takes one cycle
-per Bloom word (128 in the shipped build). ``key_ready_o`` stays low and the command
+counting-Bloom shadow, and writes deny into every default-table field. It writes one word of
+each Bloom array, one counter word of each tuple and one default-table word per cycle, so
+it takes as many cycles as the larger of the Bloom word count and the two generations'
+default words together (256 in the shipped build). ``STATE`` shows the steps done. ``key_ready_o`` stays low and the command
 processor stays idle until the walk has finished. The AXI4-Lite port answers from the first
 cycle after reset, and commands written during the walk wait in the command FIFO.
 
