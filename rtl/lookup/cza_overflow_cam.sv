@@ -155,8 +155,19 @@ module cza_overflow_cam
   write_only_free_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
     write_valid_i && write_i.write_entry |-> !(|(write_hit & occupied)));
 
+  // searches since reset, so a search dropped by reset expects no result
+  logic [LATENCY-1:0] search_history;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      search_history <= '0;
+    end else begin
+      search_history <= {search_history[LATENCY-2:0], search_valid_i};
+    end
+  end
+
   result_latency_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    result_valid_o == $past(search_valid_i, LATENCY));
+    result_valid_o == search_history[LATENCY-1]);
 
   result_seq_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
     result_valid_o |-> (result_seq_o == $past(search_tag_i.seq, LATENCY)));

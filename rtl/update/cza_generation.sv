@@ -52,8 +52,10 @@ module cza_generation
     no_underflow_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
       key_emit_i && (key_emit_generation_i == 1'(g))
         |-> (in_flight[g] != '0) || (key_accept_i && (key_accept_generation_i == 1'(g))));
+    // a result leaves its reorder entry before it is emitted, so the output buffer and the
+    // tournament add up to sixteen keys to the reorder entries
     no_overflow_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      32'(in_flight[g]) <= CFG.reorder_entries);
+      32'(in_flight[g]) <= CFG.reorder_entries + 16);
   end
   stamp_is_active_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
     key_accept_i |-> (key_accept_generation_i == generation_o));
