@@ -1,0 +1,109 @@
+=============
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no part in it. Each
+finding below was worked through as a concrete case, and the architecture carries its fix.
+A second reading of the plan added the cases C1 to C3. The last column names the test or
+run that covers each row, in the form ``make <target>: <test>``, or says that it is not yet
+written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - A same-transaction add and delete leave a stale add record. After a relocation into
+       the freed slot and a delete of the relocated entry, cleanup decrements the wrong
+       rule's counters and clears a Bloom bit that a live rule still uses.
+     - high
+     - Every delete appends its own record with tuple and hash A. Cleanup decrements once per
+       delete record, by record kind, and never before cleanup.
+     - ``make model`` (update protocol model); top-level directed test not yet written
+   * - R2
+     - A head key whose CAM result is early completes before the dispatcher has written its
+       bank mask, and its bank results later block the bank FIFOs.
+     - high
+     - Each reorder entry has a dispatched flag, set with the mask, required for completion.
+     - ``make test``: ``r2_early_cam`` and the reorder unit bench ``unit_reorder``
+   * - R3
+     - Software writes more commands than the response FIFO holds. A held bus write blocks
+       the read that would drain the responses, and the host deadlocks.
+     - high
+     - The bus is never held. A write to a full command FIFO answers SLVERR and sets a
+       sticky bit, and ``CMD_FREE`` shows the space.
+     - ``make test``: ``r3_fifo_overflow``
+   * - R4
+     - After a reset in mid-command, the rest of the payload is parsed as a header and a
+       command nobody sent is executed.
+     - high
+     - Headers have their own address and a mark in the FIFO. Orphan payload is discarded
+       with a sticky framing bit, and an early header aborts the open command.
+     - ``make test``: ``r4_framing``
+   * - R5
+     - Cleanup needs the default table's read port, which acceptance uses every cycle.
+     - high
+     - The default record holds the staged action, so cleanup only writes.
+     - ``make model``; top-level test under an unbroken key stream not yet written
+   * - R6
+     - A same-transaction delete decremented counters before the old generation drained.
+     - medium
+     - As R1. All decrements happen in cleanup.
+     - ``make model``; top-level test not yet written
+   * - R7
+     - Two-choice buckets of two slots cannot fill past about 89.7 percent, so the tables
+       cannot hold 16,384 rules.
+     - high
+     - None within the required geometry. The relocation depth is three and the shortfall
+       is a known issue.
+     - fill test not yet written
+   * - R8
+     - With extra keys buffered before the dispatcher, a worst-case key stream at the proof
+       size passes the 64-cycle bound.
+     - medium
+     - The pre-dispatch segment holds at most one key per stage, limited by eight credits,
+       and the specification gives the latency formula.
+     - ``make test``: ``r8_worst_latency``; latency proof not yet written
+   * - R9
+     - At the planned proof size, initialisation and AXI4-Lite command framing push the
+       latency property beyond the reach of a bounded proof.
+     - medium
+     - The proof build has four default sets and eight Bloom words, and the proof harness
+       may drive the command processor's own interface.
+     - ``make formal`` not yet written
+   * - R10
+     - Each Bloom positive costs two bucket reads, so a naive count of no-match reads
+       exceeds 2 percent once true hits are common.
+     - medium
+     - A false-positive probe is defined as a read caused by a positive in a tuple with no
+       matching entry, and the extra read of a true hit is reported separately.
+     - prefilter efficiency test not yet written
+   * - C1
+     - One set's default is staged twice in a transaction (allow, then deny). Cleanup writes
+       the first record's action into both fields and briefly allows what both rule sets
+       deny.
+     - high
+     - Cleanup writes a default record's action only into the now inactive generation's
+       field.
+     - ``make model``; top-level test not yet written
+   * - C2
+     - A command's middle words are dropped on a full FIFO, and the next command's payload
+       completes it, so a mixed rule is executed and answered as good.
+     - high
+     - After a dropped write, all command data writes are dropped until a header is
+       accepted, and that header aborts the short command.
+     - ``make test``: ``r4_framing``
+   * - C3
+     - A lookup read and an update write meet on one Bloom or default-table word, and the
+       macro's read data is undefined.
+     - high
+     - A Bloom collision reports the tuple positive. The default table keeps one array per
+       generation, and reads and writes of one array never meet while keys of its
+       generation are in flight. The RAM wrapper asserts the rule and its model returns
+       inverted data on a collision.
+     - RAM wrapper assertion in every ``make test`` run

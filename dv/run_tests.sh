@@ -1,0 +1,76 @@
+#!/usr/bin/env bash
+# builds one testbench per configuration and runs every test of the list
+set -euo pipefail
+cd "$(dirname "$0")/.."
+list=${TESTS:-dv/tests/tests.txt}
+known=dv/tests/known_failures.txt
+out=build/test
+jobs=${JOBS:-$(nproc)}
+vflags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique
+        --x-initial unique -CFLAGS -O1 -j "$jobs" --build-jobs "$jobs" lint/verilator.vlt)
+mkdir -p "$out"
+
+build() {
+  local name=$1 log=$out/$1.build.log
+  shift
+  if ! verilator "${vflags[@]}" --Mdir "$out/$name" -o sim "$@" >"$log" 2>&1; then
+    echo "BUILD FAIL $name (see $log)"
+    return 1
+  fi
+}
+
+# unit benches
+: >"$out/jobs.txt"
+: >"$out/built.txt"
+only=${ONLY:-}
+for dir in dv/unit/*/; do
+  unit=$(basename "$dir")
+  [ -f "$dir/files.f" ] || continue
+  [ -z "${SKIP_UNITS:-}" ] || continue
+  [ -z "$only" ] || [ "$only" = "unit_$unit" ] || continue
+  build "unit_$unit" -f "$dir/files.f" || exit 1
+  echo "unit_$unit $out/unit_$unit/sim" >>"$out/jobs.txt"
+done
+
+# top-level tests, one binary per configuration
+{ grep -v '^\s*#' "$list" || true; } | awk 'NF' | while read -r name tuples banks cam args; do
+  [ -z "$only" ] || [ "$only" = "$name" ] || continue
+  config=top_${tuples}_${banks}_${cam}
+  if ! grep -qx "$config" "$out/built.txt"; then
+    echo "$config" >>"$out/built.txt"
+    build "$config" </dev/null -f rtl/cza_acl.f -f dv/tb/cza_tb.f --top-module cza_tb_top \
+      -GTUPLES="$tuples" -GBANKS="$banks" -GCAM_ENTRIES="$cam" || exit 1
+  fi
+  echo "$name $out/$config/sim +TEST=$name +verilator+rand+reset+2 +verilator+seed+1 $args" \
+    | sed -E 's/\s+$//' >>"$out/jobs.txt"
+done
+
+run_one() {
+  local name=$1 sim=$2
+  shift 2
+  if timeout "${TEST_TIMEOUT:-1800}" "$sim" "$@" >"build/test/$name.log" 2>&1 \
+     && grep -q "^TEST PASS" "build/test/$name.log" \
+     && ! grep -q "^TEST FAIL" "build/test/$name.log"; then
+    echo "PASS $name"
+  else
+    echo "FAIL $name"
+  fi
+  grep "^FIGURE" "build/test/$name.log" | sed "s/^/  $name: /" || true
+}
+export -f run_one
+xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ <"$out/jobs.txt" | tee "$out/results.txt"
+
+[ -s "$out/results.txt" ] || { echo "no test ran"; exit 1; }
+passed=$(grep -c '^PASS' "$out/results.txt" || true)
+failed=0
+known_failed=0
+while read -r name; do
+  if grep -qx "$name" <(grep -v '^\s*#' "$known" 2>/dev/null | awk '{print $1}'); then
+    known_failed=$((known_failed + 1))
+    echo "known failure: $name (listed in the README's known issues)"
+  else
+    failed=$((failed + 1))
+  fi
+done < <(awk '/^FAIL/{print $2}' "$out/results.txt")
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
