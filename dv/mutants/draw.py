@@ -11,6 +11,9 @@ UNITS = ["rtl/lookup", "rtl/update"]
 COUNT = int(os.environ.get("COUNT", "30"))
 SEED = os.environ.get("SEED", "changzhou")
 
+NOTE = ("# deliberate test bugs: each row is applied to a copy of the tree by run_mutants.sh,\n"
+        "# never to the product, and the named test must fail on it\n")
+
 # fixed operator list, tried in order; the first that applies to the line is used
 OPERATORS = [
     (r"==", "!="),
@@ -69,13 +72,20 @@ def test_for(path):
         return "unit_dispatch"
     if "reorder_resolve" in path or "max_tree" in path:
         return "unit_reorder"
-    return "mutant_smoke"
+    if "cmd_frontend" in path:
+        return "framing"
+    if "cmd_decode" in path:
+        return "command_errors"
+    if "cleanup" in path or "generation" in path:
+        return "hitless_readd"
+    return "line_rate"
 
 
 def main():
     rows = []
     if os.path.exists(TABLE):
-        rows = [line.rstrip("\n").split("\t") for line in open(TABLE)][1:]
+        rows = [line.rstrip("\n").split("\t") for line in open(TABLE)
+                if not line.startswith("#")][1:]
     taken = {(row[1], row[2]) for row in rows}
     lines = list(candidates())
     seed_file = os.path.join("/tmp", "cza_mutant_seed")
@@ -104,6 +114,7 @@ def main():
         added.append([path, number, kind, text.strip(), new.strip(), test_for(path)])
     with open(TABLE, "a" if rows else "w") as handle:
         if not rows:
+            handle.write(NOTE)
             handle.write("id\tfile\tline\tkind\told\tnew\ttest\n")
         for offset, row in enumerate(added, len(rows) + 1):
             handle.write("\t".join([f"M{offset:02d}"] + row) + "\n")

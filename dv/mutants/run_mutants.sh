@@ -37,9 +37,9 @@ export -f run_mutant
 export out root
 
 # one test list per mutant: the top-level test's own line, or none for a unit bench
-tail -n +2 "$table" | while IFS=$'\t' read -r id file line kind old new test; do
+grep -v '^#' "$table" | tail -n +2 | while IFS=$'\t' read -r id file line kind old new test; do
   grep -qx "$test" <(grep -v '^\s*#' "$enabled" | awk 'NF{print $1}') || continue
-  grep -E "^$test\s" dv/tests/tests.txt >"$out/$id.list" || true
+  grep -E "^$test\s" dv/mutants/tests.txt >"$out/$id.list" || true
   printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
 done | xargs -0 -n 6 -P "$((jobs / 2 > 0 ? jobs / 2 : 1))" bash -c 'run_mutant "$@"' _ | sort | tee "$out/results.txt"
 
