@@ -18,7 +18,9 @@ module cza_entry_compare
   output bank_rsp_t    update_rsp_o,
   output logic         result_valid_o,
   output bank_result_t result_o,
-  input  logic         result_pop_i
+  input  logic         result_pop_i,
+  output logic         probe_match_valid_o,
+  output logic         probe_match_o
 );
 
   localparam int unsigned ROWS = CFG.rows;
@@ -304,6 +306,10 @@ module cza_entry_compare
   assign update_rsp_valid_o = response_valid_q;
   assign update_rsp_o = response_q;
 
+  // probe outcome for the status counters
+  assign probe_match_valid_o = merge_probe_q;
+  assign probe_match_o = merge_candidate_q.hit;
+
   // running best of the current key
   assign merged = (cza_rank(merge_candidate_q) > cza_rank(best_q)) ? merge_candidate_q : best_q;
   assign push = merge_probe_q && merge_last_q;
@@ -398,8 +404,9 @@ module cza_entry_compare
     push |-> !result_full);
   result_pop_valid_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
     result_pop_i |-> result_valid_o);
+  // a seq comes back only after its entry was freed, so only a result still queued is a duplicate
   result_seq_order_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    push && pushed_before_q |-> (merge_seq_q != pushed_seq_q));
+    push && pushed_before_q && !result_empty |-> (merge_seq_q != pushed_seq_q));
   probe_key_contiguous_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
     merge_probe_q && key_open_q |-> (merge_seq_q == key_seq_q));
   response_latency_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
