@@ -1,0 +1,4 @@
+dv/model/cza_ref_model.sv
+dv/tb/cza_tb_if.sv
+dv/tb/cza_tb_top.sv
++incdir+dv/tests

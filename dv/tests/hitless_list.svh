@@ -1,0 +1,16 @@
+"hitless_update": test_hitless_update();
+"hitless_commit_queued": test_hitless_commit_queued();
+"hitless_readd": test_hitless_readd();
+"hitless_double_commit": test_hitless_double_commit();
+"hitless_reset_cleanup": test_hitless_reset_cleanup();
+"hitless_r1": test_hitless_r1();
+"hitless_r5": test_hitless_r5();
+"hitless_c1": test_hitless_c1();
+"hitless_model_1": test_hitless_model_1();
+"hitless_model_2": test_hitless_model_2();
+"hitless_model_3": test_hitless_model_3();
+"hitless_model_4": test_hitless_model_4();
+"hitless_model_5": test_hitless_model_5();
+"hitless_model_6": test_hitless_model_6();
+"hitless_model_7": test_hitless_model_7();
+"hitless_model_8": test_hitless_model_8();
