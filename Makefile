@@ -18,7 +18,8 @@ test-full:
 elab:
 	mkdir -p build/elab
 	yosys -q -l build/elab/yosys.log -s syn/elab.ys
-	@echo "elab: no latch, loop, undriven or multiply driven net"
+	@! grep -n "asynchronous load value missing" build/elab/yosys.log
+	@echo "elab: no latch, loop, undriven or multiply driven net, every reset flop has its value"
 
 mutants:
 	bash dv/mutants/run_mutants.sh

@@ -29,7 +29,7 @@ for dir in dv/unit/*/; do
   [ -z "${SKIP_UNITS:-}" ] || continue
   [ -z "$only" ] || [ "$only" = "unit_$unit" ] || continue
   build "unit_$unit" -f "$dir/files.f" || exit 1
-  echo "unit_$unit $out/unit_$unit/sim" >>"$out/jobs.txt"
+  echo "unit_$unit unit_$unit $out/unit_$unit/sim" >>"$out/jobs.txt"
 done
 
 # top-level tests, one binary per configuration
@@ -41,22 +41,24 @@ done
     build "$config" </dev/null -f rtl/cza_acl.f -f dv/tb/cza_tb.f --top-module cza_tb_top \
       -GTUPLES="$tuples" -GBANKS="$banks" -GCAM_ENTRIES="$cam" || exit 1
   fi
-  echo "$name $out/$config/sim +TEST=$name +verilator+rand+reset+2 +verilator+seed+1 $args" \
+  label=$(echo "${name}_${tuples}_${banks}_${cam}_$args" | tr -c 'A-Za-z0-9_\n' '_' | sed -E 's/_+$//')
+  echo "$name $label $out/$config/sim +TEST=$name +verilator+rand+reset+2 +verilator+seed+1 $args" \
     | sed -E 's/\s+$//' >>"$out/jobs.txt"
 done
 
 run_one() {
-  local name=$1 sim=$2
-  shift 2
-  if timeout "${TEST_TIMEOUT:-1800}" "$sim" "$@" >"build/test/$name.log" 2>&1 \
-     && grep -q "^TEST PASS" "build/test/$name.log" \
-     && ! grep -q "^TEST FAIL" "build/test/$name.log"; then
-    echo "PASS $name"
+  local name=$1 label=$2 sim=$3
+  shift 3
+  local log=$OUT/$label.log
+  if timeout "${TEST_TIMEOUT:-1800}" "$sim" "$@" >"$log" 2>&1 \
+     && grep -q "^TEST PASS" "$log" && ! grep -q "^TEST FAIL" "$log"; then
+    echo "PASS $name ($label)"
   else
-    echo "FAIL $name"
+    echo "FAIL $name ($label)"
   fi
-  grep "^FIGURE" "build/test/$name.log" | sed "s/^/  $name: /" || true
+  grep "^FIGURE" "$log" | sed "s/^/  $label: /" || true
 }
+export OUT=$out
 export -f run_one
 xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ <"$out/jobs.txt" | tee "$out/results.txt"
 
@@ -71,6 +73,7 @@ while read -r name; do
   else
     failed=$((failed + 1))
   fi
-done < <(awk '/^FAIL/{print $2}' "$out/results.txt")
+done < <(awk '/^FAIL/{gsub(/[()]/, "", $3); print $3}' "$out/results.txt")
+[ "$known_failed" -eq 0 ] || echo "$known_failed known failures"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

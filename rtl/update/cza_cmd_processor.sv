@@ -261,6 +261,12 @@ module cza_cmd_processor
       hash_wait <= 1'b0;
       hash_tuple <= '0;
       cam_wait <= '0;
+      cam_index <= '0;
+      cam_owned_entry <= '0;
+      cam_released <= 1'b0;
+      delete_released <= 1'b0;
+      place_channel <= 1'b0;
+      place_slot <= 1'b0;
     end else begin
       if (cmd_valid_i && cmd_ready_o) begin
         command_open <= 1'b1;
