@@ -74,10 +74,22 @@ offset   name              kind   contents
 0x040    ``TABLE_USED``    RO     occupied table slots (both generations counted once)
 0x044    ``CAM_USED``      RO     occupied CAM entries
 0x048    ``TOUCHED_USED``  RO     touched-list records in the open transaction
+0x080    ``KEYS``          RO     keys accepted
+0x084    ``RESULTS``       RO     results taken at the result port
+0x088    ``HITS``          RO     results taken with ``hit`` set
+0x08c    ``CAM_HITS``      RO     keys whose CAM search found a match, counted at the CAM result
+0x090    ``PROBES``        RO     bucket reads by probes, in all banks
+0x094    ``FALSE_PROBES``  RO     false-positive probes (see *changzhou-acl specification*, Counts
+                                  and figures)
+0x098    ``EXTRA_READS``   RO     reads by true hits of the bucket that does not hold their entry
+0x09c    ``COMMANDS``      RO     responses pushed into the response FIFO
+0x0a0    ``ERRORS``        RO     responses pushed with a status other than OK
 =======  ================  =====  ==================================================================
 
-Every other offset below 0x1000 is reserved. A read of ``RSP_RESULT`` with no response waiting returns zero and
-pops nothing. ``STICKY`` bits are set by the events named and cleared by writing one.
+Every other offset below 0x1000 is reserved. A read of ``RSP_RESULT`` with no response
+waiting returns zero and pops nothing. ``STICKY`` bits are set by the events named and
+cleared by writing one. The counters from ``KEYS`` to ``ERRORS`` are 32 bits wide, wrap and
+are cleared by reset.
 
 Commands
 ========

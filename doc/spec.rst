@@ -210,7 +210,8 @@ with no positive tuple sends no probe, takes one cycle and writes an empty mask.
 Each bank also has an update slot for one update-engine access at a time. A pending update
 access is issued ahead of the queue head in the first cycle allowed by the bank's window.
 Two update accesses to one bank are always at least 16 cycles apart, so probes keep at least
-15 of every 16 cycles of every bank. After reset the window is open.
+15 of every 16 cycles of every bank. After reset the window is open, and a waiting access
+is issued at most two cycles after its window opens.
 
 Entry compare
 -------------
@@ -262,13 +263,15 @@ Reorder and resolve
 ``cza_reorder_resolve`` holds one entry per key in flight, indexed by seq and allocated in
 acceptance order. An entry holds the key's generation, its default action, its CAM result,
 the dispatched flag and the bank mask. The head key is complete when its default and CAM
-result have arrived, its dispatched flag is set, and every bank in its mask has a result
-at the head of its result FIFO. The dispatched flag is what prevents a key with a late
-mask from leaving with only its CAM result. A complete head key pops those bank FIFOs and
-enters a pipelined tournament over the 16 bank results and the CAM result, one compare level
-per stage. A miss takes the default. Results wait in an output buffer under backpressure,
-and the head is completed only while the buffer has room for every result in the
-tournament, so the whole pipeline fills behind a stalled output.
+result have arrived, its dispatched flag is set, and every bank in its mask has a result at
+the head of its result FIFO. The dispatched flag is what prevents a key with a late mask
+from leaving with only its CAM result. A complete head key pops those bank FIFOs and enters
+a pipelined tournament over the bank results and the CAM result, one compare level per
+stage, which takes 2 + ceil(log2(banks + 1)) cycles from the bank FIFO heads to the output
+(7 in the shipped build). Only candidates with ``hit`` set compete, whatever the other
+fields of a miss hold. A miss takes the default. Results wait in an output buffer under
+backpressure, and the head is completed only while the buffer has room for every result in
+the tournament, so the whole pipeline fills behind a stalled output.
 
 Overflow CAM
 ------------
@@ -276,7 +279,10 @@ Overflow CAM
 ``cza_overflow_cam`` holds the CAM entries (``cza_cam_entry_t``: value, mask, priority,
 action, rule ID) and two generation valid bits per entry in flops. Every accepted key is
 searched with its generation, the best match is chosen by a pipelined max tree, and the
-result is written into the key's reorder entry a fixed number of cycles after acceptance.
+result is written into the key's reorder entry 2 + log2(CAM entries) cycles after the
+accept register (8 in the shipped build). Contents are written only into a free entry, and
+an entry is freed only after its generation has drained, so a search never sees an entry
+change under it.
 Entries are written by the update engine. An entry is free when both its valid bits are
 clear.
 
@@ -316,9 +322,9 @@ exactly one response, in command order, in the response FIFO. A full response FI
 only the processor. Software reads ``RSP_HEAD`` to see the oldest response and reads
 ``RSP_RESULT`` to take its result word and pop it.
 
-Commands are checked in this order: opcode, length, arguments, then state (transaction
-full, tuple busy, not found, full). A command that fails a check changes nothing. Add does
-not look for a duplicate of the rule it places.
+Commands are checked in this order: framing (ABORTED), opcode, length (an over-long header
+included), arguments, then state (transaction full, tuple busy, not found, full). A command
+that fails a check changes nothing. Add does not look for a duplicate of the rule it places.
 
 Add
 ---
@@ -341,6 +347,7 @@ bucket with both valid bits set, waits until every key accepted before that writ
 has left the engine (the drain barrier), and then frees the original slot by overwriting it
 with the next step's entry. The last step writes the new rule into the slot that the first
 resident left. Relocations keep the Bloom and counter state, and need no touched record.
+When several chains exist, which one is taken is not specified.
 
 When no chain exists within the depth, the rule goes to the lowest free CAM entry with its
 tuple mask, staged in the next generation with an add record. Such a rule sets no Bloom bit
@@ -406,8 +413,9 @@ Counters are decremented by record kind and never from a slot's current bits, be
 slot can be freed, reused and deleted again within one transaction. Every command that
 arrives after a commit, a second commit included, waits until cleanup has finished.
 
-A command that would need more touched records than remain answers TRANSACTION_FULL and
-changes nothing. The touched list empties at the end of cleanup.
+Add, add ternary, delete, delete ternary and set default each append one record. A command
+that would need more touched records than remain answers TRANSACTION_FULL and changes
+nothing. The touched list empties at the end of cleanup.
 
 Counting Bloom shadow
 ---------------------
@@ -421,11 +429,13 @@ earlier one has yet to write, which would lose a decrement.
 In-flight counts and the drain barrier
 --------------------------------------
 
-The engine counts keys per generation from acceptance to the cycle in which their result
-is taken at the output. The count goes up in the cycle in which the key is stamped, so
-cleanup's test for zero also covers a key accepted in the cycle of the flip. It also counts accepted and emitted keys, and the drain barrier of
-a relocation waits until the emitted count reaches the accepted count recorded when the
-copy's write response arrived.
+The engine counts keys per generation from acceptance to the cycle in which their result is
+taken at the output. At most 72 keys are in flight: the 64 reorder entries and the eight
+results that the output buffer holds after their entries are freed. The count goes up in the
+cycle in which the key is stamped, so cleanup's test for zero also covers a key accepted in
+the cycle of the flip. It also counts accepted and emitted keys, and the drain barrier of a
+relocation waits until the emitted count reaches the accepted count recorded when the copy's
+write response arrived.
 
 Reset and initialisation
 ========================
@@ -439,11 +449,12 @@ behind it is in reset, because every ready output is a register cleared by reset
 
 RAM contents survive reset, so an initialisation walk then clears the Bloom arrays and the
 counting-Bloom shadow, and writes deny into every default-table field. It writes one word of
-each Bloom array, one counter word of each tuple and one default-table word per cycle, so
-it takes as many cycles as the larger of the Bloom word count and the two generations'
-default words together (256 in the shipped build). ``STATE`` shows the steps done. ``key_ready_o`` stays low and the command
-processor stays idle until the walk has finished. The AXI4-Lite port answers from the first
-cycle after reset, and commands written during the walk wait in the command FIFO.
+each Bloom array, one counter word of each tuple and one default-table word per cycle, so it
+takes as many cycles as the larger of the Bloom word count and the two generations' default
+words together (256 in the shipped build). ``STATE`` shows the steps done. ``key_ready_o``
+stays low and the command processor stays idle until the walk has finished. The AXI4-Lite
+port answers from the first cycle after reset, and commands written during the walk wait in
+the command FIFO.
 
 Latency
 =======
@@ -469,4 +480,8 @@ Counts and figures
 
 A false-positive probe is a bucket read caused by a Bloom positive in a tuple that holds no
 entry matching the key, and both bucket reads of such a positive count. The read that a true
-hit makes of the bucket that does not hold its entry is counted as its own figure.
+hit makes of the bucket that does not hold its entry is counted as its own figure. Each bank
+reports whether a probe found a matching entry, and the counters take the matched probes as
+the extra reads of true hits and the unmatched probes less the matched ones as the
+false-positive probes, which is exact when no tuple holds an entry matching the key in both
+of its buckets.

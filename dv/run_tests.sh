@@ -7,7 +7,7 @@ known=dv/tests/known_failures.txt
 out=build/test
 jobs=${JOBS:-$(nproc)}
 vflags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique
-        --x-initial unique -CFLAGS -O1 -j "$jobs" --build-jobs "$jobs" lint/verilator.vlt)
+        --x-initial unique -CFLAGS "${OPT:--O1}" -j "$jobs" --build-jobs "$jobs" lint/verilator.vlt)
 mkdir -p "$out"
 
 build() {

@@ -84,6 +84,11 @@ module cza_acl_top
   logic emit;
   logic emit_generation;
 
+  // status counter events
+  logic [BANKS-1:0] probe_match_valid;
+  logic [BANKS-1:0] probe_match;
+  cza_update_pkg::cza_count_events_t count_events;
+
   cza_reset_sync u_reset_sync (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
@@ -211,7 +216,9 @@ module cza_acl_top
       .update_rsp_o(bank_rsp[b]),
       .result_valid_o(bank_result_valid[b]),
       .result_o(bank_result[b]),
-      .result_pop_i(bank_pop[b])
+      .result_pop_i(bank_pop[b]),
+      .probe_match_valid_o(probe_match_valid[b]),
+      .probe_match_o(probe_match[b])
     );
   end
 
@@ -291,8 +298,20 @@ module cza_acl_top
     .bank_req_o(bank_req),
     .bank_req_ready_i(bank_req_ready),
     .bank_rsp_valid_i(bank_rsp_valid),
-    .bank_rsp_i(bank_rsp)
+    .bank_rsp_i(bank_rsp),
+    .count_events_i(count_events)
   );
+
+  always_comb begin
+    count_events = '0;
+    count_events.key_accept = key_accept;
+    count_events.result_taken = emit;
+    count_events.result_hit = result_o.hit;
+    count_events.cam_valid = cam_valid;
+    count_events.cam_hit = cam_result.hit;
+    count_events.probe_valid[BANKS-1:0] = probe_match_valid;
+    count_events.probe_match[BANKS-1:0] = probe_match;
+  end
 
 `ifndef SYNTHESIS
   // key handshake and credits

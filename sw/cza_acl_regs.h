@@ -20,6 +20,17 @@
 #define CZA_REG_CAM_USED      0x044u
 #define CZA_REG_TOUCHED_USED  0x048u
 
+/* status counters, 32 bits, wrapping */
+#define CZA_REG_KEYS          0x080u
+#define CZA_REG_RESULTS       0x084u
+#define CZA_REG_HITS          0x088u
+#define CZA_REG_CAM_HITS      0x08cu
+#define CZA_REG_PROBES        0x090u
+#define CZA_REG_FALSE_PROBES  0x094u
+#define CZA_REG_EXTRA_READS   0x098u
+#define CZA_REG_COMMANDS      0x09cu
+#define CZA_REG_ERRORS        0x0a0u
+
 #define CZA_ID_VALUE          0x435a4143u
 #define CZA_VERSION_VALUE     0x00010000u
 

@@ -26,7 +26,7 @@ run_mutant() {
   indent=$(sed -n "${line}p" "$copy/$file" | sed -E 's/^(\s*).*/\1/')
   NEW_LINE="$indent$new" LINE="$line" perl -i -pe 'if ($. == $ENV{LINE}) { $_ = "$ENV{NEW_LINE}\n" }' "$copy/$file"
   local verdict
-  (cd "$copy" && JOBS=2 TEST_TIMEOUT=900 TESTS="$root/$out/$id.list" ONLY="$test" \
+  (cd "$copy" && JOBS=2 OPT=-O0 TEST_TIMEOUT=900 TESTS="$root/$out/$id.list" ONLY="$test" \
      bash dv/run_tests.sh >"$root/$out/$id.log" 2>&1) && verdict=SURVIVED || verdict=KILLED
   if grep -q "^BUILD FAIL" "$out/$id.log"; then
     verdict=NO_BUILD
@@ -35,6 +35,20 @@ run_mutant() {
 }
 export -f run_mutant
 export out root
+
+# every named test must pass on the unchanged tree first, or no kill means anything
+baseline_ok=1
+for test in $(grep -v '^\s*#' "$enabled" | awk 'NF{print $1}'); do
+  grep -E "^$test\s" dv/mutants/tests.txt >"$out/baseline_$test.list" || true
+  if TESTS="$root/$out/baseline_$test.list" ONLY="$test" OPT=-O0 bash dv/run_tests.sh \
+       >"$out/baseline_$test.log" 2>&1; then
+    echo "baseline $test PASS"
+  else
+    echo "baseline $test FAIL (see $out/baseline_$test.log)"
+    baseline_ok=0
+  fi
+done
+[ "$baseline_ok" -eq 1 ] || exit 1
 
 # one test list per mutant: the top-level test's own line, or none for a unit bench
 grep -v '^#' "$table" | tail -n +2 | while IFS=$'\t' read -r id file line kind old new test; do

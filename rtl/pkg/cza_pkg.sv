@@ -319,6 +319,15 @@ package cza_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_TABLE_USED = 12'h040;
   localparam logic [AXIL_ADDR_W-1:0] REG_CAM_USED = 12'h044;
   localparam logic [AXIL_ADDR_W-1:0] REG_TOUCHED_USED = 12'h048;
+  localparam logic [AXIL_ADDR_W-1:0] REG_KEYS = 12'h080;
+  localparam logic [AXIL_ADDR_W-1:0] REG_RESULTS = 12'h084;
+  localparam logic [AXIL_ADDR_W-1:0] REG_HITS = 12'h088;
+  localparam logic [AXIL_ADDR_W-1:0] REG_CAM_HITS = 12'h08c;
+  localparam logic [AXIL_ADDR_W-1:0] REG_PROBES = 12'h090;
+  localparam logic [AXIL_ADDR_W-1:0] REG_FALSE_PROBES = 12'h094;
+  localparam logic [AXIL_ADDR_W-1:0] REG_EXTRA_READS = 12'h098;
+  localparam logic [AXIL_ADDR_W-1:0] REG_COMMANDS = 12'h09c;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ERRORS = 12'h0a0;
   localparam logic [31:0] ID_VALUE = 32'h435a_4143;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
 

@@ -1,5 +1,6 @@
 module cza_cmd_frontend
   import cza_pkg::*;
+  import cza_update_pkg::*;
 #(
   parameter cza_pkg::cza_cfg_t CFG = cza_pkg::CZA_CFG_SHIPPED,
   parameter type axil_req_t = cza_axil_req_t,
@@ -9,7 +10,12 @@ module cza_cmd_frontend
   localparam int unsigned CMD_WORDS = CFG.cmd_fifo_words,
   localparam int unsigned RSP_ENTRIES = CFG.rsp_fifo_entries,
   localparam int unsigned CMD_COUNT_W = $clog2(CMD_WORDS + 1),
-  localparam int unsigned RSP_COUNT_W = $clog2(RSP_ENTRIES + 1)
+  localparam int unsigned RSP_COUNT_W = $clog2(RSP_ENTRIES + 1),
+  localparam int unsigned BANKS = CFG.banks,
+  localparam int unsigned GROUP = 4,
+  localparam int unsigned GROUPS = (BANKS + GROUP - 1) / GROUP,
+  localparam int unsigned GROUP_COUNT_W = $clog2(GROUP + 1),
+  localparam int unsigned BANK_COUNT_W = $clog2(BANKS + 1)
 ) (
   input  logic               clk_i,
   // the reset also disables the assertions, and the bus protection and strobes are ignored
@@ -26,7 +32,8 @@ module cza_cmd_frontend
   input  logic               rsp_valid_i,
   input  rsp_t               rsp_i,
   output logic               rsp_ready_o,
-  input  cza_engine_status_t status_i
+  input  cza_engine_status_t status_i,
+  input  cza_count_events_t  count_events_i
 );
 
   typedef struct packed {
@@ -34,7 +41,7 @@ module cza_cmd_frontend
     logic [31:0] word;
   } cmd_word_t;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     READ_REFUSED,
     READ_ID,
     READ_VERSION,
@@ -48,7 +55,16 @@ module cza_cmd_frontend
     READ_RSP_LEVEL,
     READ_TABLE_USED,
     READ_CAM_USED,
-    READ_TOUCHED_USED
+    READ_TOUCHED_USED,
+    READ_KEYS,
+    READ_RESULTS,
+    READ_HITS,
+    READ_CAM_HITS,
+    READ_PROBES,
+    READ_FALSE_PROBES,
+    READ_EXTRA_READS,
+    READ_COMMANDS,
+    READ_ERRORS
   } read_select_e;
 
   typedef enum logic [1:0] {
@@ -132,6 +148,31 @@ module cza_cmd_frontend
   logic parse_word;
   logic parse_abort;
   logic stray_word;
+
+  // status counters
+  cza_count_events_t events_q;
+  logic command_event_q;
+  logic error_event_q;
+  logic [GROUPS*GROUP-1:0] probe_matched;
+  logic [GROUPS*GROUP-1:0] probe_missed;
+  logic [GROUPS-1:0][GROUP_COUNT_W-1:0] group_matched;
+  logic [GROUPS-1:0][GROUP_COUNT_W-1:0] group_missed;
+  logic [GROUPS-1:0][GROUP_COUNT_W-1:0] group_matched_q;
+  logic [GROUPS-1:0][GROUP_COUNT_W-1:0] group_missed_q;
+  logic [BANK_COUNT_W-1:0] matched;
+  logic [BANK_COUNT_W-1:0] missed;
+  logic [BANK_COUNT_W-1:0] matched_q;
+  logic [BANK_COUNT_W-1:0] missed_q;
+  logic [31:0] key_count_q;
+  logic [31:0] result_count_q;
+  logic [31:0] hit_count_q;
+  logic [31:0] cam_hit_count_q;
+  logic [31:0] match_count_q;
+  logic [31:0] nomatch_count_q;
+  logic [31:0] probe_count_q;
+  logic [31:0] false_probe_count_q;
+  logic [31:0] command_count_q;
+  logic [31:0] error_count_q;
 
   // write address and data capture
   assign aw_take = axil_req_i.aw_valid && aw_ready_q;
@@ -263,6 +304,15 @@ module cza_cmd_frontend
       REG_TABLE_USED: read_select = READ_TABLE_USED;
       REG_CAM_USED: read_select = READ_CAM_USED;
       REG_TOUCHED_USED: read_select = READ_TOUCHED_USED;
+      REG_KEYS: read_select = READ_KEYS;
+      REG_RESULTS: read_select = READ_RESULTS;
+      REG_HITS: read_select = READ_HITS;
+      REG_CAM_HITS: read_select = READ_CAM_HITS;
+      REG_PROBES: read_select = READ_PROBES;
+      REG_FALSE_PROBES: read_select = READ_FALSE_PROBES;
+      REG_EXTRA_READS: read_select = READ_EXTRA_READS;
+      REG_COMMANDS: read_select = READ_COMMANDS;
+      REG_ERRORS: read_select = READ_ERRORS;
       default: read_select = READ_REFUSED;
     endcase
   end
@@ -298,6 +348,15 @@ module cza_cmd_frontend
       READ_TABLE_USED: read_data = 32'(status_i.table_used);
       READ_CAM_USED: read_data = 32'(status_i.cam_used);
       READ_TOUCHED_USED: read_data = 32'(status_i.touched_used);
+      READ_KEYS: read_data = key_count_q;
+      READ_RESULTS: read_data = result_count_q;
+      READ_HITS: read_data = hit_count_q;
+      READ_CAM_HITS: read_data = cam_hit_count_q;
+      READ_PROBES: read_data = probe_count_q;
+      READ_FALSE_PROBES: read_data = false_probe_count_q;
+      READ_EXTRA_READS: read_data = match_count_q;
+      READ_COMMANDS: read_data = command_count_q;
+      READ_ERRORS: read_data = error_count_q;
       default: read_data = '0;
     endcase
   end
@@ -393,6 +452,86 @@ module cza_cmd_frontend
     .count_o(rsp_count)
   );
 
+  // counter events, registered before any add
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      events_q <= '0;
+      command_event_q <= 1'b0;
+      error_event_q <= 1'b0;
+    end else begin
+      events_q <= count_events_i;
+      command_event_q <= rsp_push;
+      error_event_q <= rsp_push && (rsp_i.status != STATUS_OK);
+    end
+  end
+
+  // probe outcomes summed per group of banks, then over the groups
+  assign probe_matched = (GROUPS * GROUP)'(events_q.probe_valid[BANKS-1:0]
+                                           & events_q.probe_match[BANKS-1:0]);
+  assign probe_missed = (GROUPS * GROUP)'(events_q.probe_valid[BANKS-1:0]
+                                          & ~events_q.probe_match[BANKS-1:0]);
+
+  always_comb begin
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      group_matched[g] = '0;
+      group_missed[g] = '0;
+      for (int unsigned i = 0; i < GROUP; i++) begin
+        group_matched[g] += GROUP_COUNT_W'(probe_matched[g*GROUP+i]);
+        group_missed[g] += GROUP_COUNT_W'(probe_missed[g*GROUP+i]);
+      end
+    end
+  end
+
+  always_comb begin
+    matched = '0;
+    missed = '0;
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      matched += BANK_COUNT_W'(group_matched_q[g]);
+      missed += BANK_COUNT_W'(group_missed_q[g]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_matched_q <= '0;
+      group_missed_q <= '0;
+      matched_q <= '0;
+      missed_q <= '0;
+    end else begin
+      group_matched_q <= group_matched;
+      group_missed_q <= group_missed;
+      matched_q <= matched;
+      missed_q <= missed;
+    end
+  end
+
+  // counters, one 32-bit add each, with the probe figures derived a stage later
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      key_count_q <= '0;
+      result_count_q <= '0;
+      hit_count_q <= '0;
+      cam_hit_count_q <= '0;
+      match_count_q <= '0;
+      nomatch_count_q <= '0;
+      probe_count_q <= '0;
+      false_probe_count_q <= '0;
+      command_count_q <= '0;
+      error_count_q <= '0;
+    end else begin
+      key_count_q <= key_count_q + 32'(events_q.key_accept);
+      result_count_q <= result_count_q + 32'(events_q.result_taken);
+      hit_count_q <= hit_count_q + 32'(events_q.result_taken && events_q.result_hit);
+      cam_hit_count_q <= cam_hit_count_q + 32'(events_q.cam_valid && events_q.cam_hit);
+      match_count_q <= match_count_q + 32'(matched_q);
+      nomatch_count_q <= nomatch_count_q + 32'(missed_q);
+      probe_count_q <= nomatch_count_q + match_count_q;
+      false_probe_count_q <= nomatch_count_q - match_count_q;
+      command_count_q <= command_count_q + 32'(command_event_q);
+      error_count_q <= error_count_q + 32'(error_event_q);
+    end
+  end
+
   // bus outputs
   always_comb begin
     axil_rsp_o = '0;
@@ -455,6 +594,26 @@ module cza_cmd_frontend
     cmd_valid_o && !cmd_ready_i |=> cmd_valid_o && $stable(cmd_o));
   received_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
     parse_state_q == PARSE_OPEN |-> received_q < cmd_q.length);
+
+  // counters move forward by at most their event rate, wrapping
+  keys_step_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    key_count_q - $past(key_count_q) <= 32'd1);
+  results_step_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    result_count_q - $past(result_count_q) <= 32'd1);
+  hits_step_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    hit_count_q - $past(hit_count_q) <= 32'd1);
+  cam_hits_step_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cam_hit_count_q - $past(cam_hit_count_q) <= 32'd1);
+  match_step_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    match_count_q - $past(match_count_q) <= 32'(BANKS));
+  nomatch_step_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    nomatch_count_q - $past(nomatch_count_q) <= 32'(BANKS));
+  commands_step_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    command_count_q - $past(command_count_q) <= 32'd1);
+  errors_step_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    error_count_q - $past(error_count_q) <= 32'd1);
+  probes_per_cycle_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(matched_q) + 32'(missed_q) <= 32'(BANKS));
 `endif
 
 endmodule

@@ -264,6 +264,7 @@ module cza_cmd_processor
       cam_index <= '0;
       cam_owned_entry <= '0;
       cam_released <= 1'b0;
+      cam_tuple <= '0;
       delete_released <= 1'b0;
       place_channel <= 1'b0;
       place_slot <= 1'b0;

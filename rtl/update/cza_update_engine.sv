@@ -1,5 +1,6 @@
 module cza_update_engine
   import cza_pkg::*;
+  import cza_update_pkg::*;
 #(
   parameter cza_pkg::cza_cfg_t CFG = cza_pkg::CZA_CFG_SHIPPED,
   parameter type axil_req_t = cza_axil_req_t,
@@ -35,7 +36,8 @@ module cza_update_engine
   output bank_req_t [BANKS-1:0]       bank_req_o,
   input  logic [BANKS-1:0]            bank_req_ready_i,
   input  logic [BANKS-1:0]            bank_rsp_valid_i,
-  input  bank_rsp_t [BANKS-1:0]       bank_rsp_i
+  input  bank_rsp_t [BANKS-1:0]       bank_rsp_i,
+  input  cza_count_events_t           count_events_i
 );
 
   logic cmd_valid;
@@ -85,7 +87,8 @@ module cza_update_engine
     .rsp_valid_i(rsp_valid),
     .rsp_i(rsp),
     .rsp_ready_o(rsp_ready),
-    .status_i(status)
+    .status_i(status),
+    .count_events_i(count_events_i)
   );
 
   cza_init_walk #(

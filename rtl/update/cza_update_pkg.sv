@@ -27,6 +27,17 @@ package cza_update_pkg;
     cza_action_e action;
   } cza_record_t;
 
+  // lookup events for the status counters, one bit per bank of the largest build
+  typedef struct packed {
+    logic key_accept;
+    logic result_taken;
+    logic result_hit;
+    logic cam_valid;
+    logic cam_hit;
+    logic [MAX_BANKS-1:0] probe_valid;
+    logic [MAX_BANKS-1:0] probe_match;
+  } cza_count_events_t;
+
   // one set's field of the default table
   function automatic cza_default_write_t cza_default_field(input logic [SET_W-1:0] set_id,
                                                           input cza_action_e action,
