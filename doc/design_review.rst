@@ -24,37 +24,37 @@ written.
      - high
      - Every delete appends its own record with tuple and hash A. Cleanup decrements once per
        delete record, by record kind, and never before cleanup.
-     - ``make model`` (update protocol model); top-level directed test not yet written
+     - ``make test``: ``hitless_r1`` and ``hitless_model_1``; ``make model``
    * - R2
      - A head key whose CAM result is early completes before the dispatcher has written its
        bank mask, and its bank results later block the bank FIFOs.
      - high
      - Each reorder entry has a dispatched flag, set with the mask, required for completion.
-     - ``make test``: ``r2_early_cam`` and the reorder unit bench ``unit_reorder``
+     - ``make test``: ``idle_key`` at CAM depth 16 and at the proof size, and ``unit_reorder``
    * - R3
      - Software writes more commands than the response FIFO holds. A held bus write blocks
        the read that would drain the responses, and the host deadlocks.
      - high
      - The bus is never held. A write to a full command FIFO answers SLVERR and sets a
        sticky bit, and ``CMD_FREE`` shows the space.
-     - ``make test``: ``r3_fifo_overflow``
+     - ``make test``: ``fifo_overflow``
    * - R4
      - After a reset in mid-command, the rest of the payload is parsed as a header and a
        command nobody sent is executed.
      - high
      - Headers have their own address and a mark in the FIFO. Orphan payload is discarded
        with a sticky framing bit, and an early header aborts the open command.
-     - ``make test``: ``r4_framing``
+     - ``make test``: ``framing`` and ``reset_traffic``
    * - R5
      - Cleanup needs the default table's read port, which acceptance uses every cycle.
      - high
      - The default record holds the staged action, so cleanup only writes.
-     - ``make model``; top-level test under an unbroken key stream not yet written
+     - ``make test``: ``hitless_r5``; ``make model``
    * - R6
      - A same-transaction delete decremented counters before the old generation drained.
      - medium
      - As R1. All decrements happen in cleanup.
-     - ``make model``; top-level test not yet written
+     - ``make test``: ``hitless_readd`` and ``hitless_model_4``; ``make model``
    * - R7
      - Two-choice buckets of two slots cannot fill past about 89.7 percent, so the tables
        cannot hold 16,384 rules.
@@ -68,7 +68,7 @@ written.
      - medium
      - The pre-dispatch segment holds at most one key per stage, limited by eight credits,
        and the specification gives the latency formula.
-     - ``make test``: ``r8_worst_latency``; latency proof not yet written
+     - ``make test``: ``worst_latency`` at the proof size; the latency proof is not yet run
    * - R9
      - At the planned proof size, initialisation and AXI4-Lite command framing push the
        latency property beyond the reach of a bounded proof.
@@ -90,14 +90,14 @@ written.
      - high
      - Cleanup writes a default record's action only into the now inactive generation's
        field.
-     - ``make model``; top-level test not yet written
+     - ``make test``: ``hitless_c1`` and ``hitless_model_5``; ``make model``
    * - C2
      - A command's middle words are dropped on a full FIFO, and the next command's payload
        completes it, so a mixed rule is executed and answered as good.
      - high
      - After a dropped write, all command data writes are dropped until a header is
        accepted, and that header aborts the short command.
-     - ``make test``: ``r4_framing``
+     - ``make test``: ``framing`` (the dropped-write case)
    * - C3
      - A lookup read and an update write meet on one Bloom or default-table word, and the
        macro's read data is undefined.
@@ -106,4 +106,5 @@ written.
        generation, and reads and writes of one array never meet while keys of its
        generation are in flight. The RAM wrapper asserts the rule and its model returns
        inverted data on a collision.
-     - RAM wrapper assertion in every ``make test`` run
+     - RAM wrapper assertion and collision model in every ``make test`` run; the hitless
+       tests write Bloom words under an unbroken key stream

@@ -22,7 +22,7 @@ module cza_acl_top
   localparam int unsigned TUPLES = CFG.tuples;
   localparam int unsigned BANKS = CFG.banks;
   localparam int unsigned CAM = CFG.cam_entries;
-  localparam int unsigned CREDITS = 8;
+  localparam int unsigned CREDITS = KEY_CREDITS;
   localparam int unsigned CREDIT_W = $clog2(CREDITS + 1);
 
   logic rst_n;

@@ -30,7 +30,7 @@ module cza_bank_dispatch
 );
 
   localparam int unsigned HALF = BANKS / 2;
-  localparam int unsigned CREDITS = 8;
+  localparam int unsigned CREDITS = KEY_CREDITS;
   localparam int unsigned STAGED = 2;
   localparam int unsigned BUFFER_KEYS = CREDITS - STAGED;
   localparam int unsigned BUFFER_COUNT_W = $clog2(BUFFER_KEYS + 1);

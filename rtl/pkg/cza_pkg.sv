@@ -80,6 +80,9 @@ package cza_pkg;
   localparam int unsigned MAX_PAYLOAD = 22;
   localparam int unsigned KEY_WORDS = 10;
 
+  // keys allowed between acceptance and the end of their dispatch
+  localparam int unsigned KEY_CREDITS = 8;
+
   // key and tuple
   typedef struct packed {
     logic [SET_W-1:0] set_id;
