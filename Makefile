@@ -3,7 +3,7 @@ TOP := cza_acl_top
 FILES := rtl/cza_acl.f
 export TMPDIR := /tmp
 
-.PHONY: lint test test-full elab mutants model clean
+.PHONY: lint test elab mutants model formal synth clean
 
 lint:
 	verilator --lint-only -Wall lint/verilator.vlt -f $(FILES) --top-module $(TOP)
@@ -11,9 +11,6 @@ lint:
 
 test:
 	bash dv/run_tests.sh
-
-test-full:
-	TESTS=dv/tests/tests_full.txt bash dv/run_tests.sh
 
 elab:
 	mkdir -p build/elab
@@ -26,6 +23,18 @@ mutants:
 
 model:
 	bash dv/murphi/run.sh
+
+formal:
+	bash dv/formal/run.sh
+
+FLOW_HOME ?= /opt/orfs/flow
+SYNTH_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  WORK_HOME=$(CURDIR)/build/synth NUM_CORES=$(shell nproc)
+
+synth:
+	$(SYNTH_FLOW) synth
+	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl
+	python3 syn/report.py build/synth/reports/asap7/$(TOP)/base $(TOP)
 
 clean:
 	rm -rf build

@@ -1,0 +1,20 @@
+set clk_period 1739
+set clk_port [get_ports clk_i]
+
+create_clock -name clk_i -period $clk_period $clk_port
+
+set data_inputs {}
+foreach port [all_inputs -no_clocks] {
+  if {[get_name $port] ne "rst_ni"} {
+    lappend data_inputs $port
+  }
+}
+
+set_input_delay -max 350 -clock clk_i $data_inputs
+set_input_delay -min 50 -clock clk_i $data_inputs
+set_output_delay -max 350 -clock clk_i [all_outputs]
+set_output_delay -min -50 -clock clk_i [all_outputs]
+
+# rst_ni is asynchronous and its release is synchronised inside the block, so no path from the
+# port is timed
+set_false_path -from [get_ports rst_ni]
