@@ -5,9 +5,20 @@ export TMPDIR := /tmp
 
 .PHONY: lint test elab mutants model formal synth clean
 
+# the shipped build, then the ends of the parameter ranges and the proof build
+RANGES := 8,4,16 32,4,16 8,16,64 16,8,32 4,2,4
+
 lint:
 	verilator --lint-only -Wall lint/verilator.vlt -f $(FILES) --top-module $(TOP)
 	slang -q -f $(FILES) --top $(TOP)
+	for range in $(RANGES); do \
+	  IFS=, read -r tuples banks cam <<< "$$range"; \
+	  echo "lint at $$tuples tuples, $$banks banks, $$cam CAM entries"; \
+	  verilator --lint-only -Wall lint/verilator.vlt -f $(FILES) lint/cza_lint_top.sv \
+	    --top-module cza_lint_top -GTUPLES=$$tuples -GBANKS=$$banks -GCAM_ENTRIES=$$cam || exit 1; \
+	  slang -q -f $(FILES) lint/cza_lint_top.sv --top cza_lint_top \
+	    -G TUPLES=$$tuples -G BANKS=$$banks -G CAM_ENTRIES=$$cam || exit 1; \
+	done
 
 test:
 	bash dv/run_tests.sh

@@ -10,7 +10,10 @@ module cza_default_table
 ) (
   input  logic              clk_i,
   input  logic              read_i,
+  // set IDs beyond the table size alias onto its sets, so the upper bits go unused there
+  /* verilator lint_off UNUSEDSIGNAL */
   input  logic [SET_W-1:0]  read_set_i,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  logic              read_generation_i,
   output cza_action_e       read_action_o,
   input  logic              write_valid_i,

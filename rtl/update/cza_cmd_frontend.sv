@@ -466,10 +466,13 @@ module cza_cmd_frontend
   end
 
   // probe outcomes summed per group of banks, then over the groups
-  assign probe_matched = (GROUPS * GROUP)'(events_q.probe_valid[BANKS-1:0]
-                                           & events_q.probe_match[BANKS-1:0]);
-  assign probe_missed = (GROUPS * GROUP)'(events_q.probe_valid[BANKS-1:0]
-                                          & ~events_q.probe_match[BANKS-1:0]);
+  logic [BANKS-1:0] bank_matched;
+  logic [BANKS-1:0] bank_missed;
+
+  assign bank_matched = events_q.probe_valid[BANKS-1:0] & events_q.probe_match[BANKS-1:0];
+  assign bank_missed = events_q.probe_valid[BANKS-1:0] & ~events_q.probe_match[BANKS-1:0];
+  assign probe_matched = (GROUPS * GROUP)'(bank_matched);
+  assign probe_missed = (GROUPS * GROUP)'(bank_missed);
 
   always_comb begin
     for (int unsigned g = 0; g < GROUPS; g++) begin
