@@ -1,0 +1,40 @@
+[tasks]
+generation lookup
+bloom load
+bloom_cover load
+order lookup
+latency lookup
+
+[options]
+~bloom_cover: mode bmc
+bloom_cover: mode cover
+multiclock off
+generation: depth 24
+load: depth 45
+order: depth 30
+latency: depth 75
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+generation: read_slang -D SYNTHESIS -D CZA_PROVE_GENERATION -f files.f --top cza_formal_harness
+bloom: read_slang -D SYNTHESIS -D CZA_PROVE_BLOOM -f files.f --top cza_formal_harness
+bloom_cover: read_slang -D SYNTHESIS -D CZA_PROVE_BLOOM -D CZA_COVER_BLOOM -f files.f --top cza_formal_harness
+order: read_slang -D SYNTHESIS -D CZA_PROVE_ORDER -f files.f --top cza_formal_harness
+latency: read_slang -D SYNTHESIS -D CZA_PROVE_LATENCY -D CZA_FORMAL_READY -D CZA_FORMAL_WORST -f files.f --top cza_formal_harness
+prep -top cza_formal_harness
+lookup: cutpoint w:dut.generation w:dut.init_busy w:dut.tuple_cfg w:dut.positive w:dut.hash
+lookup: cutpoint w:dut.bloom_write_valid w:dut.default_write_valid w:dut.cam_write_valid
+lookup: cutpoint w:dut.cam_write w:dut.default_write w:dut.bank_req_valid w:dut.bank_req
+lookup: cutpoint w:dut.cam_result w:dut.default_action
+load: cutpoint w:dut.u_update_engine.cmd_valid w:dut.u_update_engine.cmd w:dut.u_update_engine.rsp_ready
+memory_map
+opt -fast
+splitcells
+opt -fast
+opt_clean
+stat
+
+[files]
+build/formal/files.f
