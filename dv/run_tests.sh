@@ -4,7 +4,7 @@ set -euo pipefail
 cd "$(dirname "$0")/.."
 list=${TESTS:-dv/tests/tests.txt}
 known=dv/tests/known_failures.txt
-out=build/test
+out=${OUT_DIR:-build/test}
 jobs=${JOBS:-$(nproc)}
 vflags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique
         --x-initial unique -CFLAGS "${OPT:--O1}" -j "$jobs" --build-jobs "$jobs" lint/verilator.vlt)

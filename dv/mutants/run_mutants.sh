@@ -16,15 +16,21 @@ run_mutant() {
   local copy=$out/$id
   mkdir -p "$copy"
   cp -r rtl dv lint "$copy"/
-  local current
+  # the drawn line, or the one line that still holds the same text after edits above it
+  local current target
   current=$(sed -n "${line}p" "$copy/$file" | sed -E 's/^\s+//')
+  target=$line
   if [ "$current" != "$old" ]; then
-    echo "$id GONE $test"
-    return
+    target=$(awk -v old="$old" '{text = $0; sub(/^[ \t]+/, "", text)} text == old {print NR}' \
+      "$copy/$file")
+    if [ "$(echo "$target" | grep -c .)" -ne 1 ]; then
+      echo "$id GONE $test"
+      return
+    fi
   fi
   local indent
-  indent=$(sed -n "${line}p" "$copy/$file" | sed -E 's/^(\s*).*/\1/')
-  NEW_LINE="$indent$new" LINE="$line" perl -i -pe 'if ($. == $ENV{LINE}) { $_ = "$ENV{NEW_LINE}\n" }' "$copy/$file"
+  indent=$(sed -n "${target}p" "$copy/$file" | sed -E 's/^(\s*).*/\1/')
+  NEW_LINE="$indent$new" LINE="$target" perl -i -pe 'if ($. == $ENV{LINE}) { $_ = "$ENV{NEW_LINE}\n" }' "$copy/$file"
   local verdict
   (cd "$copy" && JOBS=2 OPT=-O0 TEST_TIMEOUT=900 TESTS="$root/$out/$id.list" ONLY="$test" \
      bash dv/run_tests.sh >"$root/$out/$id.log" 2>&1) && verdict=SURVIVED || verdict=KILLED
@@ -38,21 +44,28 @@ export out root
 
 # every named test must pass on the unchanged tree first, or no kill means anything
 baseline_ok=1
-for test in $(grep -v '^\s*#' "$enabled" | awk 'NF{print $1}'); do
+units=$(grep -v '^\s*#' "$enabled" | awk 'NF{print $1}')
+tests=$(grep -v '^#' "$table" | tail -n +2 | awk -F'\t' -v units="$units" '
+  BEGIN {n = split(units, list, /[ \n]+/); for (i = 1; i <= n; i++) wanted[list[i]] = 1}
+  $2 in wanted {print $7}' | sort -u)
+for test in $tests; do
   grep -E "^$test\s" dv/mutants/tests.txt >"$out/baseline_$test.list" || true
-  if TESTS="$root/$out/baseline_$test.list" ONLY="$test" OPT=-O0 bash dv/run_tests.sh \
-       >"$out/baseline_$test.log" 2>&1; then
-    echo "baseline $test PASS"
-  else
-    echo "baseline $test FAIL (see $out/baseline_$test.log)"
-    baseline_ok=0
-  fi
-done
+  (
+    if OUT_DIR="$out/baseline_$test" TESTS="$root/$out/baseline_$test.list" ONLY="$test" \
+         OPT=-O0 JOBS=2 bash dv/run_tests.sh >"$out/baseline_$test.log" 2>&1; then
+      echo "baseline $test PASS"
+    else
+      echo "baseline $test FAIL (see $out/baseline_$test.log)"
+    fi
+  ) &
+done | tee "$out/baseline.txt"
+wait
+grep -q "FAIL" "$out/baseline.txt" && baseline_ok=0
 [ "$baseline_ok" -eq 1 ] || exit 1
 
 # one test list per mutant: the top-level test's own line, or none for a unit bench
 grep -v '^#' "$table" | tail -n +2 | while IFS=$'\t' read -r id file line kind old new test; do
-  grep -qx "$test" <(grep -v '^\s*#' "$enabled" | awk 'NF{print $1}') || continue
+  grep -qx "$file" <(echo "$units") || continue
   grep -E "^$test\s" dv/mutants/tests.txt >"$out/$id.list" || true
   printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
 done | xargs -0 -n 6 -P "$((jobs / 2 > 0 ? jobs / 2 : 1))" bash -c 'run_mutant "$@"' _ | sort | tee "$out/results.txt"
@@ -62,4 +75,6 @@ killed=$(grep -c ' KILLED ' "$out/results.txt" || true)
 survivors=$(awk '$2 == "SURVIVED" {print $1}' "$out/results.txt" | grep -vxFf <(awk 'NF{print $1}' "$waived" 2>/dev/null) || true)
 echo "mutants: $total run, $killed killed, survivors not waived: ${survivors:-none}"
 [ "$total" -gt 0 ] || { echo "no mutant ran"; exit 1; }
-[ -z "$survivors" ]
+broken=$(awk '$2 == "GONE" || $2 == "NO_BUILD" {print $1}' "$out/results.txt")
+[ -z "$broken" ] || echo "rows whose line is gone or that do not build: $broken"
+[ -z "$survivors" ] && [ -z "$broken" ]

@@ -768,6 +768,10 @@ module cza_tb_top #(
     `include "test_framing.svh"
     `include "test_worst_latency.svh"
     `include "hitless_tests.svh"
+    `include "test_prefilter.svh"
+    `include "test_collisions.svh"
+    `include "test_capacity.svh"
+    `include "test_registers.svh"
 
     task run();
       int unsigned seed;
@@ -795,6 +799,10 @@ module cza_tb_top #(
         "framing": test_framing();
         "worst_latency": test_worst_latency();
         `include "hitless_list.svh"
+        "prefilter": test_prefilter();
+        "collisions": test_collisions();
+        "capacity": test_capacity();
+        "registers": test_registers();
         default: tb_fail("unknown test");
       endcase
       tb_finish();
