@@ -15,6 +15,7 @@ build() {
   shift
   if ! verilator "${vflags[@]}" --Mdir "$out/$name" -o sim "$@" >"$log" 2>&1; then
     echo "BUILD FAIL $name (see $log)"
+    echo "$name" >"$out/$name.build.failed"
     return 1
   fi
 }
@@ -22,13 +23,15 @@ build() {
 # unit benches
 : >"$out/jobs.txt"
 : >"$out/built.txt"
+rm -f "$out"/*.build.failed
 only=${ONLY:-}
 for dir in dv/unit/*/; do
   unit=$(basename "$dir")
   [ -f "$dir/files.f" ] || continue
   [ -z "${SKIP_UNITS:-}" ] || continue
   [ -z "$only" ] || [ "$only" = "unit_$unit" ] || continue
-  build "unit_$unit" -f "$dir/files.f" || exit 1
+  # a unit bench compiles mostly on one core, so it builds beside the top-level builds
+  build "unit_$unit" -f "$dir/files.f" </dev/null &
   echo "unit_$unit unit_$unit $out/unit_$unit/sim" >>"$out/jobs.txt"
 done
 
@@ -45,6 +48,11 @@ done
   echo "$name $label $out/$config/sim +TEST=$name +verilator+rand+reset+2 +verilator+seed+1 $args" \
     | sed -E 's/\s+$//' >>"$out/jobs.txt"
 done
+
+wait
+if grep -q "" "$out"/*.build.failed 2>/dev/null; then
+  exit 1
+fi
 
 run_one() {
   local name=$1 label=$2 sim=$3
