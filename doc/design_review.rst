@@ -61,28 +61,31 @@ written.
      - high
      - None within the required geometry. The relocation depth is three and the shortfall
        is a known issue.
-     - fill test not yet written
+     - ``make test``: ``capacity`` (14,179 rules at the first FULL, 86.5 percent of 16,384)
    * - R8
      - With extra keys buffered before the dispatcher, a worst-case key stream at the proof
        size passes the 64-cycle bound.
      - medium
      - The pre-dispatch segment holds at most one key per stage, limited by eight credits,
        and the specification gives the latency formula.
-     - ``make test``: ``worst_latency`` at the proof size; the latency proof is not yet run
+     - ``make test``: ``worst_latency`` at the proof size; ``make formal``: ``latency_bound_64``
+       (bounded, depth 75)
    * - R9
      - At the planned proof size, initialisation and AXI4-Lite command framing push the
        latency property beyond the reach of a bounded proof.
      - medium
      - The proof build has four default sets and eight Bloom words, and the proof harness
        may drive the command processor's own interface.
-     - ``make formal`` not yet written
+     - ``make formal``: the harness drives the processor's command interface for the Bloom
+       property; three properties pass as bounded proofs, the Bloom property is not yet decided
    * - R10
      - Each Bloom positive costs two bucket reads, so a naive count of no-match reads
        exceeds 2 percent once true hits are common.
      - medium
      - A false-positive probe is defined as a read caused by a positive in a tuple with no
        matching entry, and the extra read of a true hit is reported separately.
-     - prefilter efficiency test not yet written
+     - ``make test``: ``prefilter`` (1.57 percent false-positive probes, extra reads reported
+       apart)
    * - C1
      - One set's default is staged twice in a transaction (allow, then deny). Cleanup writes
        the first record's action into both fields and briefly allows what both rule sets

@@ -13,7 +13,8 @@ mkdir -p "$out"
 build() {
   local name=$1 log=$out/$1.build.log
   shift
-  if ! verilator "${vflags[@]}" --Mdir "$out/$name" -o sim "$@" >"$log" 2>&1; then
+  if ! verilator "${vflags[@]}" ${build_opt:+-CFLAGS "$build_opt"} --Mdir "$out/$name" -o sim \
+       "$@" >"$log" 2>&1; then
     echo "BUILD FAIL $name (see $log)"
     echo "$name" >"$out/$name.build.failed"
     return 1
@@ -30,8 +31,9 @@ for dir in dv/unit/*/; do
   [ -f "$dir/files.f" ] || continue
   [ -z "${SKIP_UNITS:-}" ] || continue
   [ -z "$only" ] || [ "$only" = "unit_$unit" ] || continue
-  # a unit bench compiles mostly on one core, so it builds beside the top-level builds
-  build "unit_$unit" -f "$dir/files.f" </dev/null &
+  # a unit bench compiles mostly on one core and runs briefly, so it builds unoptimised
+  # beside the top-level builds
+  build_opt=-O0 build "unit_$unit" -f "$dir/files.f" </dev/null &
   echo "unit_$unit unit_$unit $out/unit_$unit/sim" >>"$out/jobs.txt"
 done
 
