@@ -47,7 +47,7 @@ baseline_ok=1
 units=$(grep -v '^\s*#' "$enabled" | awk 'NF{print $1}')
 tests=$(grep -v '^#' "$table" | tail -n +2 | awk -F'\t' -v units="$units" '
   BEGIN {n = split(units, list, /[ \n]+/); for (i = 1; i <= n; i++) wanted[list[i]] = 1}
-  $2 in wanted {print $7}' | sort -u)
+  $2 in wanted && (ids == "" || index(" " ids " ", " " $1 " ")) {print $7}' ids="${IDS:-}" | sort -u)
 for test in $tests; do
   grep -E "^$test\s" dv/mutants/tests.txt >"$out/baseline_$test.list" || true
   (
@@ -66,6 +66,7 @@ grep -q "FAIL" "$out/baseline.txt" && baseline_ok=0
 # one test list per mutant: the top-level test's own line, or none for a unit bench
 grep -v '^#' "$table" | tail -n +2 | while IFS=$'\t' read -r id file line kind old new test; do
   grep -qx "$file" <(echo "$units") || continue
+  [ -z "${IDS:-}" ] || grep -qw "$id" <<<"$IDS" || continue
   grep -E "^$test\s" dv/mutants/tests.txt >"$out/$id.list" || true
   printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
 done | xargs -0 -n 6 -P "$((jobs / 2 > 0 ? jobs / 2 : 1))" bash -c 'run_mutant "$@"' _ | sort | tee "$out/results.txt"
