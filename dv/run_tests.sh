@@ -59,10 +59,12 @@ fi
 run_one() {
   local name=$1 label=$2 sim=$3
   shift 3
-  local log=$OUT/$label.log
-  if timeout "${TEST_TIMEOUT:-1800}" "$sim" "$@" >"$log" 2>&1 \
-     && grep -q "^TEST PASS" "$log" && ! grep -q "^TEST FAIL" "$log"; then
+  local log=$OUT/$label.log status=0
+  timeout "${TEST_TIMEOUT:-1800}" "$sim" "$@" >"$log" 2>&1 || status=$?
+  if [ "$status" -eq 0 ] && grep -q "^TEST PASS" "$log" && ! grep -q "^TEST FAIL" "$log"; then
     echo "PASS $name ($label)"
+  elif [ "$status" -eq 124 ]; then
+    echo "FAIL $name ($label) wall-clock time-out"
   else
     echo "FAIL $name ($label)"
   fi

@@ -36,6 +36,8 @@ run_mutant() {
      bash dv/run_tests.sh >"$root/$out/$id.log" 2>&1) && verdict=SURVIVED || verdict=KILLED
   if grep -q "^BUILD FAIL" "$out/$id.log"; then
     verdict=NO_BUILD
+  elif grep -q "wall-clock time-out" "$out/$id.log"; then
+    verdict=TIMEOUT
   fi
   echo "$id $verdict $test"
 }
@@ -73,7 +75,7 @@ done | xargs -0 -n 6 -P "$((jobs / 2 > 0 ? jobs / 2 : 1))" bash -c 'run_mutant "
 
 total=$(wc -l <"$out/results.txt")
 killed=$(grep -c ' KILLED ' "$out/results.txt" || true)
-survivors=$(awk '$2 == "SURVIVED" {print $1}' "$out/results.txt" | grep -vxFf <(awk 'NF{print $1}' "$waived" 2>/dev/null) || true)
+survivors=$(awk '$2 == "SURVIVED" || $2 == "TIMEOUT" {print $1}' "$out/results.txt" | grep -vxFf <(awk 'NF{print $1}' "$waived" 2>/dev/null) || true)
 echo "mutants: $total run, $killed killed, survivors not waived: ${survivors:-none}"
 [ "$total" -gt 0 ] || { echo "no mutant ran"; exit 1; }
 broken=$(awk '$2 == "GONE" || $2 == "NO_BUILD" {print $1}' "$out/results.txt")
