@@ -1,4 +1,5 @@
 --top-module tb_dispatch
++incdir+dv/unit
 rtl/pkg/cza_pkg.sv
 rtl/prim/cza_fifo.sv
 rtl/prim/cza_ram_1r1w.sv
