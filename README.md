@@ -92,7 +92,7 @@ cycle, and at depth 75 only keys accepted in the first cycles reach an age of 64
 ## Checks
 
 `make lint`, `make test`, `make elab` and `make mutants` run in CI (`.ci/run`), which takes
-about 45 minutes on eight cores, more than the ten minutes it aims at, because of the
+about 18 minutes on eight cores, more than the ten minutes it aims at, because of the
 number of testbench configurations and the mutant rebuilds. `make test` builds each
 testbench configuration once and runs every line of `dv/tests/tests.txt` and the two unit
 benches, with assertions on and random initial state; it ends with a line
