@@ -94,6 +94,25 @@ module cza_bank_port
     (cleanup_valid_i != '0) |-> (busy_o == '0) && (issue_valid == '0));
   no_command_on_shared_channel_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
     relocation_select_i |-> !command_valid_i[0]);
+
+  // every bank response answers an access that this port issued to that bank
+  logic [BANKS-1:0][1:0] accesses_open;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accesses_open <= '0;
+    end else begin
+      for (int b = 0; b < BANKS; b++) begin
+        accesses_open[b] <= accesses_open[b] + 2'(bank_req_valid_o[b] && bank_req_ready_i[b])
+                            - 2'(bank_rsp_valid_i[b]);
+      end
+    end
+  end
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_response
+    response_expected_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bank_rsp_valid_i[b] |-> (accesses_open[b] != '0));
+  end
 `endif
 
 endmodule
