@@ -123,8 +123,8 @@ kill all of their rows.
   and of the CAM make the design far larger than a single layout run can take.
 - Mutants that no test kills yet, so their units are not in `dv/mutants/enabled.txt`
   (`make mutants` with every unit enabled, outside CI): M11, M20 and M27 in the command
-  processor, M19 in entry compare (a response after reset), M24 in the CAM free-entry
-  finder, and M05 in cleanup, whose test ran into the wall-clock limit instead of its cycle
-  watchdog. M13 and M26 are equivalent and waived in `dv/mutants/waived.txt`.
+  processor, M24 in the CAM free-entry finder, and M05 in cleanup, whose test ran into the
+  wall-clock limit instead of its cycle watchdog. M13 and M26 are equivalent and waived in
+  `dv/mutants/waived.txt`.
 - Relocation depths 1 and 2 are not exercised by the tests; the shipped depth 3 is.
 - No coverage target yet.
