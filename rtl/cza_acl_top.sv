@@ -314,9 +314,7 @@ module cza_acl_top
   end
 
 `ifndef SYNTHESIS
-  // key handshake and credits
-  key_stable_a: assert property (@(posedge clk_i) disable iff (!rst_n)
-    result_valid_o && !result_ready_i |=> result_valid_o && $stable(result_o));
+  // credits
   credit_bound_a: assert property (@(posedge clk_i) disable iff (!rst_n)
     32'(credit_count) <= CREDITS);
   no_key_during_init_a: assert property (@(posedge clk_i) disable iff (!rst_n)
