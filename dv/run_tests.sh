@@ -40,13 +40,26 @@ done
 # top-level tests, one binary per configuration
 { grep -v '^\s*#' "$list" || true; } | awk 'NF' | while read -r name tuples banks cam args; do
   [ -z "$only" ] || [ "$only" = "$name" ] || continue
+  # -GNAME=VALUE words set testbench parameters and name their own build
+  params=()
+  plusargs=()
+  for word in $args; do
+    case $word in
+      -G*) params+=("$word") ;;
+      *) plusargs+=("$word") ;;
+    esac
+  done
   config=top_${tuples}_${banks}_${cam}
+  for param in "${params[@]}"; do
+    config=${config}_$(echo "${param#-G}" | tr -c 'A-Za-z0-9\n' '_' | tr 'A-Z' 'a-z')
+  done
   if ! grep -qx "$config" "$out/built.txt"; then
     echo "$config" >>"$out/built.txt"
     build "$config" </dev/null -f rtl/cza_acl.f -f dv/tb/cza_tb.f --top-module cza_tb_top \
-      -GTUPLES="$tuples" -GBANKS="$banks" -GCAM_ENTRIES="$cam" || exit 1
+      -GTUPLES="$tuples" -GBANKS="$banks" -GCAM_ENTRIES="$cam" "${params[@]}" || exit 1
   fi
   label=$(echo "${name}_${tuples}_${banks}_${cam}_$args" | tr -c 'A-Za-z0-9_\n' '_' | sed -E 's/_+$//')
+  args="${plusargs[*]}"
   echo "$name $label $out/$config/sim +TEST=$name +verilator+rand+reset+2 +verilator+seed+1 $args" \
     | sed -E 's/\s+$//' >>"$out/jobs.txt"
 done

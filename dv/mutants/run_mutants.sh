@@ -16,16 +16,23 @@ run_mutant() {
   local copy=$out/$id
   mkdir -p "$copy"
   cp -r rtl dv lint "$copy"/
-  # the drawn line, or the one line that still holds the same text after edits above it
-  local current target
+  # the drawn line, the one line of its file that still holds the same text after edits
+  # above it, or the one line of the design that holds it after a file was split
+  local current target hits
   current=$(sed -n "${line}p" "$copy/$file" | sed -E 's/^\s+//')
   target=$line
   if [ "$current" != "$old" ]; then
     target=$(awk -v old="$old" '{text = $0; sub(/^[ \t]+/, "", text)} text == old {print NR}' \
       "$copy/$file")
     if [ "$(echo "$target" | grep -c .)" -ne 1 ]; then
-      echo "$id GONE $test"
-      return
+      hits=$(cd "$copy" && find rtl -name '*.sv' -print0 | xargs -0 awk -v old="$old" \
+        '{text = $0; sub(/^[ \t]+/, "", text)} text == old {print FILENAME, FNR}')
+      if [ "$(echo "$hits" | grep -c .)" -ne 1 ]; then
+        echo "$id GONE $test"
+        return
+      fi
+      file=${hits% *}
+      target=${hits##* }
     fi
   fi
   local indent

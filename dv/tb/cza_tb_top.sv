@@ -1,7 +1,15 @@
 module cza_tb_top #(
   parameter int TUPLES = 32,
   parameter int BANKS = 16,
-  parameter int CAM_ENTRIES = 64
+  parameter int CAM_ENTRIES = 64,
+  // zero keeps the base build's value
+  parameter int ROWS = 0,
+  parameter int BLOOM_WORDS = 0,
+  parameter int TOUCHED_RECORDS = 0,
+  parameter int RELOCATION_DEPTH = 0,
+  parameter int DEFAULT_SETS = 0,
+  parameter int CMD_FIFO_WORDS = 0,
+  parameter int RSP_FIFO_ENTRIES = 0
 );
 
   import cza_pkg::*;
@@ -14,6 +22,13 @@ module cza_tb_top #(
     cfg.tuples = TUPLES;
     cfg.banks = BANKS;
     cfg.cam_entries = CAM_ENTRIES;
+    if (ROWS != 0) cfg.rows = ROWS;
+    if (BLOOM_WORDS != 0) cfg.bloom_words = BLOOM_WORDS;
+    if (TOUCHED_RECORDS != 0) cfg.touched_records = TOUCHED_RECORDS;
+    if (RELOCATION_DEPTH != 0) cfg.relocation_depth = RELOCATION_DEPTH;
+    if (DEFAULT_SETS != 0) cfg.default_sets = DEFAULT_SETS;
+    if (CMD_FIFO_WORDS != 0) cfg.cmd_fifo_words = CMD_FIFO_WORDS;
+    if (RSP_FIFO_ENTRIES != 0) cfg.rsp_fifo_entries = RSP_FIFO_ENTRIES;
     return cfg;
   endfunction
 
@@ -772,6 +787,8 @@ module cza_tb_top #(
     `include "test_collisions.svh"
     `include "test_capacity.svh"
     `include "test_registers.svh"
+    `include "update_tests.svh"
+    `include "cover_tests.svh"
 
     task run();
       int unsigned seed;
@@ -803,6 +820,8 @@ module cza_tb_top #(
         "collisions": test_collisions();
         "capacity": test_capacity();
         "registers": test_registers();
+        `include "update_list.svh"
+        `include "cover_list.svh"
         default: tb_fail("unknown test");
       endcase
       tb_finish();
