@@ -789,6 +789,7 @@ module cza_tb_top #(
     `include "test_registers.svh"
     `include "update_tests.svh"
     `include "cover_tests.svh"
+    `include "point_tests.svh"
 
     task run();
       int unsigned seed;
@@ -822,6 +823,7 @@ module cza_tb_top #(
         "registers": test_registers();
         `include "update_list.svh"
         `include "cover_list.svh"
+        `include "point_list.svh"
         default: tb_fail("unknown test");
       endcase
       tb_finish();
