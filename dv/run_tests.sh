@@ -10,6 +10,13 @@ vflags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign un
         --x-initial unique -CFLAGS "${OPT:--O1}" -j "$jobs" --build-jobs "$jobs" lint/verilator.vlt)
 mkdir -p "$out"
 
+# mutant and range builds differ from each other in a few generated files, so a compiler
+# cache shared under build/ saves most of their compile time
+if command -v ccache >/dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
+fi
+
 build() {
   local name=$1 log=$out/$1.build.log
   shift

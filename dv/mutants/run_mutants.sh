@@ -10,6 +10,8 @@ out=build/mutants
 jobs=${JOBS:-$(nproc)}
 rm -rf "$out"
 mkdir -p "$out"
+# one compiler cache for the baselines and every mutant copy
+export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
 
 run_mutant() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
