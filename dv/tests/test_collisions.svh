@@ -128,9 +128,10 @@ task test_collisions();
   tb_start();
   probes_start();
   set_tuples(TUPLES);
+  depth = CFG.relocation_depth;
   reg_read(REG_CONFIG0, config0);
-  depth = config0[31:24];
-  if (depth != CFG.relocation_depth) tb_error($sformatf("CONFIG0 gives relocation depth %0d", depth));
+  if (config0[31:24] != 8'(depth))
+    tb_error($sformatf("CONFIG0 gives relocation depth %0d, built with %0d", config0[31:24], depth));
   reserved_buckets.delete();
   collision_tuple = hitless_wide_tuple(64);
   collision_dead_left = hitless_free_bucket(1'b0);

@@ -7,13 +7,15 @@ task test_fifo_overflow();
   logic [31:0] value;
   bit dropping;
   int unsigned refused;
+  int unsigned count;
 
   tb_start();
 
-  // commands written with no response read
+  // commands written with no response read, more words than both FIFOs and the parser hold
+  count = CFG.cmd_fifo_words / 2 + CFG.rsp_fifo_entries + 32;
   write_log.delete();
   write_logging = 1'b1;
-  for (int unsigned i = 0; i < 80; i++) begin
+  for (int unsigned i = 0; i < count; i++) begin
     command = cmd_set_default(12'(100 + i), cza_action_e'(i % 3));
     cmd_write(command, 1'b0);
     sent.push_back(command);
@@ -68,10 +70,16 @@ task test_fifo_overflow();
   cmd_run(cmd_set_default(12'd5, ACTION_ALLOW));
   commit_run();
   status_run();
-  for (int unsigned s = 0; s < 81; s++) begin
+  for (int unsigned s = 0; s <= count; s++) begin
     probe = random_key(1);
-    probe.set_id = (s == 80) ? 12'd5 : 12'(100 + s);
+    probe.set_id = (s == count) ? 12'd5 : 12'(100 + s);
     keys.push_back(probe);
+
+    // a smaller default table reduces the set ID to its low bits
+    if (CFG.default_sets < 4096) begin
+      probe.set_id += 12'(CFG.default_sets);
+      keys.push_back(probe);
+    end
   end
   send_keys(keys);
   wait_results();
