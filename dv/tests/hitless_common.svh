@@ -199,8 +199,10 @@ endfunction
 
 // buckets are numbered bank * rows + row, as the add response gives them
 function void hitless_reserve_model();
+  int unsigned location;
   foreach (model.tuple_rules[i]) begin
-    if (!model.tuple_rules[i].in_cam) reserved_buckets[model.tuple_rules[i].location >> 1] = 1'b1;
+    location = model.tuple_rules[i].location;
+    if (!model.tuple_rules[i].in_cam) reserved_buckets[(location >> 10) * CFG.rows + ((location >> 1) & 'h1ff)] = 1'b1;
   end
 endfunction
 

@@ -48,7 +48,7 @@ task test_framing();
     outstanding.push_back(command);
   end
   repeat (300) @(posedge vif.clk);
-  for (int i = 0; i < 200; i++) begin
+  for (int i = 0; i < 4 * CFG.cmd_fifo_words; i++) begin
     reg_read(REG_CMD_FREE, value);
     if (value <= 6) break;
     command = cmd_status();
