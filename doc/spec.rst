@@ -30,25 +30,28 @@ Configuration
 All sizes come from one configuration struct, ``cza_pkg::cza_cfg_t``. One build ships. The
 tests cover the ranges and the proofs use the proof build.
 
-=======================  ========  ==========  =======
-field                    shipped   range       proof
-=======================  ========  ==========  =======
-tuples                   32        8 to 32     4
-banks                    16        4 to 16     2
-rows per bank            512       2^n         8
-CAM entries              64        16 to 64    4
-Bloom words per tuple    128       2^n, <=128  8
-bank queue depth         8         8           8
-reorder entries          64        64          64
-update interval          16        16          16
-touched records          512       2^n         16
-relocation depth         3         1 to 3      1
-default-table sets       4,096     2^n         4
-command FIFO words       64        2^n         32
-response FIFO entries    16        2^n         4
-=======================  ========  ==========  =======
+=======================  ========  ====================  =======
+field                    shipped   range                 proof
+=======================  ========  ====================  =======
+tuples                   32        8 to 32               4
+banks                    16        4 to 16               2
+rows per bank            512       8, 128, 256, 512      8
+CAM entries              64        16 to 64              4
+Bloom words per tuple    128       8, 32, 64, 128        8
+bank queue depth         8         8                     8
+reorder entries          64        64                    64
+update interval          16        16                    16
+touched records          512       16, 64, 128, 512      16
+relocation depth         3         1 to 3                1
+default-table sets       4,096     4, 256, 1024, 4096    4
+command FIFO words       64        32, 64, 128, 256      32
+response FIFO entries    16        4, 8, 16, 32          4
+=======================  ========  ====================  =======
 
-The bank count is even. Field widths in the package are sized for the largest build, and a
+The bank count is even. Where the range is a list, only the listed values are supported, and
+each of them runs in the top-level tests. Rows per bank cannot exceed 512 and Bloom words
+cannot exceed 128, because a bucket row is taken from 9 bits of hash B and a Bloom word from
+7 bits of hash A. Field widths in the package are sized for the largest build, and a
 smaller build uses the low bits of each field.
 
 Keys, tuples and results
