@@ -3,7 +3,7 @@ TOP := cza_acl_top
 FILES := rtl/cza_acl.f
 export TMPDIR := /tmp
 
-.PHONY: lint test elab mutants model formal synth clean
+.PHONY: lint test elab coverage mutants model formal synth clean
 
 # the shipped build, then the ends of the parameter ranges and the proof build
 RANGES := 8,4,16 32,4,16 8,16,64 16,8,32 4,2,4
@@ -21,7 +21,23 @@ lint:
 	done
 
 test:
-	bash dv/run_tests.sh
+	COVERAGE=1 bash dv/run_tests.sh
+
+# merges the data of the last make test, which runs again when its data is missing or stale
+COVERAGE_DATA := build/test/coverage
+COVERAGE_SOURCES := rtl dv/tb dv/tests dv/model dv/unit dv/formal dv/coverage/cza_cover_points.sv \
+  dv/run_tests.sh lint/verilator.vlt
+
+coverage:
+	@if [ ! -f $(COVERAGE_DATA)/complete ] || \
+	    [ -n "$$(find $(COVERAGE_SOURCES) -type f -newer $(COVERAGE_DATA)/complete 2>/dev/null | head -1)" ]; then \
+	  echo "coverage data missing or older than the sources, running make test"; \
+	  $(MAKE) test; \
+	fi
+	mkdir -p build/coverage
+	verilator_coverage --write build/coverage/merged.dat $(COVERAGE_DATA)/*.dat
+	python3 dv/coverage/report.py build/coverage/merged.dat $(COVERAGE_DATA)/jobs.txt \
+	  | tee build/coverage/report.txt; exit $${PIPESTATUS[0]}
 
 elab:
 	mkdir -p build/elab

@@ -10,6 +10,17 @@ vflags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign un
         --x-initial unique -CFLAGS "${OPT:--O1}" -j "$jobs" --build-jobs "$jobs" lint/verilator.vlt)
 mkdir -p "$out"
 
+# coverage: line, branch and cover points, one data file per test; the stamp marks a
+# complete run of the default list
+coverage=${COVERAGE:-0}
+cover_points=dv/coverage/cza_cover_points.sv
+rm -rf "$out/coverage"
+if [ "$coverage" = 1 ]; then
+  vflags+=(--coverage-line --coverage-user)
+  mkdir -p "$out/coverage"
+  date +%s >"$out/coverage/started"
+fi
+
 build() {
   local name=$1 log=$out/$1.build.log
   shift
@@ -55,7 +66,9 @@ done
   done
   if ! grep -qx "$config" "$out/built.txt"; then
     echo "$config" >>"$out/built.txt"
-    build "$config" </dev/null -f rtl/cza_acl.f -f dv/tb/cza_tb.f --top-module cza_tb_top \
+    extra=()
+    [ "$coverage" != 1 ] || [ ! -f "$cover_points" ] || extra=("$cover_points")
+    build "$config" </dev/null -f rtl/cza_acl.f -f dv/tb/cza_tb.f "${extra[@]}" --top-module cza_tb_top \
       -GTUPLES="$tuples" -GBANKS="$banks" -GCAM_ENTRIES="$cam" "${params[@]}" || exit 1
   fi
   label=$(echo "${name}_${tuples}_${banks}_${cam}_$args" | tr -c 'A-Za-z0-9_\n' '_' | sed -E 's/_+$//')
@@ -73,6 +86,7 @@ run_one() {
   local name=$1 label=$2 sim=$3
   shift 3
   local log=$OUT/$label.log status=0
+  [ "$COVERAGE" != 1 ] || set -- "$@" "+verilator+coverage+file+$OUT/coverage/$label.dat"
   timeout "${TEST_TIMEOUT:-1800}" "$sim" "$@" >"$log" 2>&1 || status=$?
   if [ "$status" -eq 0 ] && grep -q "^TEST PASS" "$log" && ! grep -q "^TEST FAIL" "$log"; then
     echo "PASS $name ($label)"
@@ -83,11 +97,15 @@ run_one() {
   fi
   grep "^FIGURE" "$log" | sed "s/^/  $label: /" || true
 }
-export OUT=$out
+export OUT=$out COVERAGE=$coverage
 export -f run_one
 xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ <"$out/jobs.txt" | tee "$out/results.txt"
 
 [ -s "$out/results.txt" ] || { echo "no test ran"; exit 1; }
+if [ "$coverage" = 1 ] && [ -z "${TESTS:-}" ] && [ -z "$only" ] && [ -z "${SKIP_UNITS:-}" ]; then
+  cp "$out/jobs.txt" "$out/coverage/jobs.txt"
+  mv "$out/coverage/started" "$out/coverage/complete"
+fi
 passed=$(grep -c '^PASS' "$out/results.txt" || true)
 failed=0
 known_failed=0
