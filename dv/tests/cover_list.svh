@@ -1,0 +1,1 @@
+"counter_saturation": test_counter_saturation();

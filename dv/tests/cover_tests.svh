@@ -1,0 +1,1 @@
+`include "test_counter_saturation.svh"
