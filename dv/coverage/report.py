@@ -153,7 +153,7 @@ def main():
             continue
         line = int(point["l"])
         spans = expand(point["S"]) if point.get("S") else set()
-        inside = [number for number, file, span in entries if file == name and line in span]
+        inside = [number for number, file, span in entries if file == name and (spans or {line}) & span]
         if inside:
             for number in inside:
                 used[number] += 1
