@@ -10,17 +10,6 @@ vflags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign un
         --x-initial unique -CFLAGS "${OPT:--O1}" -j "$jobs" --build-jobs "$jobs" lint/verilator.vlt)
 mkdir -p "$out"
 
-# coverage: line, branch and cover points, one data file per test; the stamp marks a
-# complete run of the default list
-coverage=${COVERAGE:-0}
-cover_points=dv/coverage/cza_cover_points.sv
-rm -rf "$out/coverage"
-if [ "$coverage" = 1 ]; then
-  vflags+=(--coverage-line --coverage-user)
-  mkdir -p "$out/coverage"
-  date +%s >"$out/coverage/started"
-fi
-
 build() {
   local name=$1 log=$out/$1.build.log
   shift
@@ -31,6 +20,17 @@ build() {
     return 1
   fi
 }
+
+# coverage: line, branch and cover points, one data file per test; the stamp marks a
+# complete run of the default list
+coverage=${COVERAGE:-0}
+cover_points=dv/coverage/cza_cover_points.sv
+rm -rf "$out/coverage"
+if [ "$coverage" = 1 ]; then
+  vflags+=(--coverage-line --coverage-user)
+  mkdir -p "$out/coverage"
+  date +%s >"$out/coverage/started"
+fi
 
 # unit benches
 : >"$out/jobs.txt"
