@@ -128,6 +128,10 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
 
+def figure_text(hit, total):
+    return f"{percent(hit, total):5.1f}% {hit:4}/{total:<4}" if total else f"{'-':>6} {hit:4}/{total:<4}"
+
+
 def main():
     if len(sys.argv) != 3:
         sys.exit("usage: report.py MERGED_DAT JOBS_TXT")
@@ -181,8 +185,7 @@ def main():
         figures = [sum(1 for count in lines.values() if count), len(lines),
                    sum(1 for count in arms.values() if count), len(arms)]
         totals = [total + figure for total, figure in zip(totals, figures)]
-        print(f"{name:46} {percent(*figures[:2]):5.1f}% {figures[0]:4}/{figures[1]:<4}"
-              f" {percent(*figures[2:]):5.1f}% {figures[2]:4}/{figures[3]:<4}")
+        print(f"{name:46} {figure_text(*figures[:2])} {figure_text(*figures[2:])}")
         with open(name) as handle:
             source = handle.read().splitlines()
         for (line, _, arm), count in sorted(arms.items()):
@@ -194,15 +197,14 @@ def main():
         for figure, label in ((figures[:2], "lines"), (figures[2:], "branches")):
             if figure[1] and percent(*figure) < TARGET:
                 problem(f"{name}: {label} at {percent(*figure):.1f}%, below {TARGET:.0f}%")
-    print(f"{'all RTL':46} {percent(*totals[:2]):5.1f}% {totals[0]:4}/{totals[1]:<4}"
-          f" {percent(*totals[2:]):5.1f}% {totals[2]:4}/{totals[3]:<4}")
+    print(f"{'all RTL':46} {figure_text(*totals[:2])} {figure_text(*totals[2:])}")
+    print(f"{sum(used.values())} points left out by {len(entries)} exclusions, {len(whole)} files not counted")
     for figure, label in ((totals[:2], "lines"), (totals[2:], "branches")):
         if percent(*figure) < TARGET:
             problem(f"RTL {label} at {percent(*figure):.1f}%, below {TARGET:.0f}%")
-    if os.environ.get("COVERAGE_MISSED"):
-        print("\nnot hit:")
-        for text in missed_lines:
-            print("  " + text)
+    print(f"\nnot hit: {len(missed_lines)}")
+    for text in missed_lines:
+        print("  " + text)
 
     # cover points, summed over builds
     covers = defaultdict(int)
