@@ -41,9 +41,10 @@ def read_points(path):
         if not match:
             problem(f"{path}:{number}: line not understood: {text[:80]!r}")
             continue
-        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")[1:])
-        if not {"f", "l", "t", "o"} <= fields.keys():
-            problem(f"{path}:{number}: point without file, line, type or name")
+        items = [item.split("\x02", 1) for item in match.group(1).split("\x01")[1:]]
+        fields = dict(item for item in items if len(item) == 2)
+        if len(fields) != len(items) or not {"f", "l", "t", "o"} <= fields.keys():
+            problem(f"{path}:{number}: point not understood or without file, line, type or name")
             continue
         fields["f"] = os.path.normpath(fields["f"])
         fields["count"] = int(match.group(2))
@@ -135,7 +136,7 @@ def figure_text(hit, total):
 def main():
     if len(sys.argv) != 3:
         sys.exit("usage: report.py MERGED_DAT JOBS_TXT")
-    merged, jobs_path = sys.argv[1:]
+    merged, jobs_path = (os.path.abspath(path) for path in sys.argv[1:])
     os.chdir(ROOT)
     check_data_files(jobs_path)
     points = read_points(merged)
