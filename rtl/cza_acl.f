@@ -2,7 +2,6 @@ rtl/pkg/cza_pkg.sv
 rtl/update/cza_update_pkg.sv
 rtl/prim/cza_reset_sync.sv
 rtl/prim/cza_fifo.sv
-rtl/prim/cza_skid.sv
 rtl/prim/cza_ram_sp.sv
 rtl/prim/cza_ram_1r1w.sv
 rtl/lookup/cza_h3_unit.sv

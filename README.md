@@ -39,7 +39,7 @@ hitlessly in two phases.
 |---|---|
 | `rtl/` | the design; `rtl/cza_acl.f` lists it in compile order, `cza_acl_top` is the top |
 | `rtl/pkg/` | `cza_pkg`: configuration struct, structs, codes, H3 generator |
-| `rtl/prim/` | RAM wrappers with simulation models and ASAP7 macro mapping, FIFO, skid buffer, reset synchronizer |
+| `rtl/prim/` | RAM wrappers with simulation models and ASAP7 macro mapping, FIFO, reset synchronizer |
 | `sw/cza_acl_regs.h` | register header for software |
 | `dv/` | reference model, testbenches, tests, mutants, Murphi models, proof harness |
 | `doc/` | specification, interface, design review, update protocol model |
