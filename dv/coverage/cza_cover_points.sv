@@ -14,6 +14,7 @@ module cza_command_points
   input logic                      readd_i,
   input logic                      commit_in_cleanup_i,
   input logic                      touched_full_i,
+  input logic                      response_stall_i,
   input logic [BANKS-1:0]          bank_req_valid_i,
   input cza_bank_req_t [BANKS-1:0] bank_req_i,
   input logic                      cam_write_i,
@@ -96,6 +97,10 @@ module cza_command_points
     commit_in_cleanup_i);
   touched_list_full_c: cover property (@(posedge clk_i) disable iff (!rst_ni)
     touched_full_i);
+
+  // responses
+  response_fifo_full_stall_c: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    response_stall_i);
 
 endmodule
 
@@ -287,6 +292,7 @@ bind cza_cmd_processor cza_command_points #(
                || (channel_rsp[1].match[1] && (channel_rsp[1].valid[1] == {1'b0, 1'b1} << generation_o)))),
   .commit_in_cleanup_i(cleanup_busy && cmd_valid_i && (cmd_i.opcode == OPCODE_COMMIT)),
   .touched_full_i(touched_full),
+  .response_stall_i((state == PROC_RESPOND) && !rsp_ready_i),
   .bank_req_valid_i(bank_req_valid_o),
   .bank_req_i(bank_req_o),
   .cam_write_i(cam_write_valid_o),
