@@ -1,0 +1,5 @@
+`include "test_transaction_full.svh"
+`include "test_counter_saturation.svh"
+`include "test_commit_during_cleanup.svh"
+`include "test_ternary_delete.svh"
+`include "test_response_backlog.svh"
