@@ -292,7 +292,7 @@ bind cza_cmd_processor cza_command_points #(
                || (channel_rsp[1].match[1] && (channel_rsp[1].valid[1] == {1'b0, 1'b1} << generation_o)))),
   .commit_in_cleanup_i(cleanup_busy && cmd_valid_i && (cmd_i.opcode == OPCODE_COMMIT)),
   .touched_full_i(touched_full),
-  .response_stall_i((state == PROC_RESPOND) && !rsp_ready_i),
+  .response_stall_i(cmd_valid_i && !rsp_ready_i),
   .bank_req_valid_i(bank_req_valid_o),
   .bank_req_i(bank_req_o),
   .cam_write_i(cam_write_valid_o),
