@@ -1,0 +1,177 @@
+============
+Verification
+============
+
+The top-level testbench (``cza_tb_top``) drives the key stream, the result stream and the
+AXI4-Lite port, and checks every result and command response against the reference model
+(``cza_ref_model``) and the specification. Each line of ``dv/tests/tests.txt`` names a
+test and the build it runs in. The test plan's events are checked as cover points.
+
+Cover points
+============
+
+The cover points are SVA ``cover property`` statements in ``dv/coverage/cza_cover_points.sv``,
+which binds them into the command processor, the relocation engine, the counting-Bloom
+shadow, the Bloom filter, the bank dispatcher and the top. Each label is a single point,
+whatever the build, because the per-bank events are combined inside the bound module.
+Verilator counts them in a build with ``--coverage-user``, a run with
+``+verilator+coverage+file+<path>`` writes the counts, and ``verilator_coverage`` reads them.
+
+Every point below is hit in the top-level tests of ``dv/tests/tests.txt``. The last column
+names the tests that hit it; where several do, the test written for the event comes first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 30 26
+
+   * - event
+     - label
+     - tests
+   * - add answered OK
+     - ``opcode_add_c``
+     - ``collisions``, ``hitless_update`` and most others
+   * - add ternary answered OK
+     - ``opcode_add_ternary_c``
+     - ``equal_priority``, ``collisions``
+   * - delete answered OK
+     - ``opcode_delete_c``
+     - ``collisions``, ``hitless_readd``
+   * - delete ternary answered OK
+     - ``opcode_delete_ternary_c``
+     - ``ternary_delete``
+   * - set tuple answered OK
+     - ``opcode_set_tuple_c``
+     - every test that loads rules
+   * - set default answered OK
+     - ``opcode_set_default_c``
+     - ``command_errors``, ``hitless_r5``
+   * - commit answered OK
+     - ``opcode_commit_c``
+     - every test that loads rules
+   * - status answered OK
+     - ``opcode_status_c``
+     - ``command_errors``, ``registers``
+   * - response OK
+     - ``status_ok_c``
+     - every test that loads rules
+   * - response BAD_OPCODE
+     - ``status_bad_opcode_c``
+     - ``command_errors``
+   * - response BAD_LENGTH
+     - ``status_bad_length_c``
+     - ``command_errors``, ``framing``
+   * - response BAD_ARGUMENT
+     - ``status_bad_argument_c``
+     - ``command_errors``
+   * - response FULL
+     - ``status_full_c``
+     - ``collisions``
+   * - response TRANSACTION_FULL
+     - ``status_transaction_full_c``
+     - ``transaction_full``
+   * - response NOT_FOUND
+     - ``status_not_found_c``
+     - ``command_errors``, ``hitless_readd``, ``ternary_delete``
+   * - response TUPLE_BUSY
+     - ``status_tuple_busy_c``
+     - ``command_errors``, ``transaction_full``
+   * - response ABORTED
+     - ``status_aborted_c``
+     - ``framing``
+   * - tuple rule placed in the CAM because both buckets are full and no chain exists
+     - ``add_to_cam_c``
+     - ``collisions``, ``line_rate``
+   * - add answered FULL with no table, CAM, counter or default write
+     - ``full_unchanged_c``
+     - ``collisions``
+   * - relocation completed over a chain of one move
+     - ``relocation_depth_one_c``
+     - ``collisions``, ``hitless_r1``
+   * - relocation completed over a chain of two moves
+     - ``relocation_depth_two_c``
+     - ``collisions``
+   * - relocation completed over a chain of three moves
+     - ``relocation_depth_three_c``
+     - ``collisions``
+   * - Bloom read meeting a write on its word, tuple forced positive
+     - ``bloom_collision_positive_c``
+     - ``hitless_update``, ``hitless_readd``, ``hitless_model``
+   * - update access issued while a probe waits in the same bank
+     - ``update_delays_probe_c``
+     - ``hitless_commit_queued``, ``hitless_update``
+   * - full bank queue holding the key in dispatch
+     - ``queue_full_stall_c``
+     - ``hitless_commit_queued``, ``backpressure``
+   * - full reorder buffer holding ``key_ready_o`` low against a waiting key
+     - ``reorder_full_holds_key_c``
+     - ``backpressure``
+   * - all eight key credits taken, holding ``key_ready_o`` low against a waiting key
+     - ``credits_out_holds_key_c``
+     - ``worst_latency``, ``backpressure``
+   * - commit flip while a bank queue holds probes
+     - ``commit_with_queued_key_c``
+     - ``hitless_commit_queued``
+   * - add of a rule whose deleted entry of the same transaction is still in its bucket
+     - ``readd_in_transaction_c``
+     - ``hitless_readd``
+   * - two matches of one key with equal priority and different rule IDs, in one bank
+     - ``equal_priority_in_bank_c``
+     - ``equal_priority``
+   * - two matches of one key with equal priority and different rule IDs, in two banks
+     - ``equal_priority_across_banks_c``
+     - ``equal_priority``
+   * - commit offered to the processor while cleanup runs
+     - ``second_commit_in_cleanup_c``
+     - ``commit_during_cleanup``
+   * - reset asserted during cleanup with keys in flight or offered
+     - ``reset_in_cleanup_c``
+     - ``hitless_reset_cleanup``, ``reset_traffic``
+   * - result held by backpressure with more than 32 reorder entries in use
+     - ``backpressure_reorder_half_c``
+     - ``backpressure``, ``hitless_double_commit``
+   * - touched list full
+     - ``touched_list_full_c``
+     - ``transaction_full``, ``worst_latency``
+   * - counting-Bloom counter incremented from 14 to 15
+     - ``counter_saturates_c``
+     - ``counter_saturation``
+   * - delete record meeting a saturated counter, which stays at 15
+     - ``saturated_counter_kept_c``
+     - ``counter_saturation``
+   * - command offered to the processor while the response FIFO is full
+     - ``response_fifo_full_stall_c``
+     - ``response_backlog``
+
+Directed tests
+==============
+
+These tests were written for events that the other tests do not reach. Each drives only
+the ports and checks every result and response against the reference model.
+
+=========================  ==============================================================
+test                       stimulus and checks
+=========================  ==============================================================
+``transaction_full``       Fills the touched list with every record kind under a key
+                           stream, in the proof build (16 records). Add, add ternary,
+                           delete, delete ternary and set default then answer
+                           TRANSACTION_FULL (a delete of an absent rule included), set
+                           tuple still answers TUPLE_BUSY, and the occupancy registers do
+                           not move. After the commit the refused commands run.
+``counter_saturation``     Adds 17 rules of one tuple that share all of hash A, then
+                           deletes them. ``PROBES`` shows that keys with that hash A still
+                           send two probes after cleanup, because the saturated counters
+                           keep their bits, while the bits of a control rule in another
+                           tuple clear.
+``commit_during_cleanup``  Writes two commits back to back under a slow output, so the
+                           second reaches the processor during the first one's cleanup.
+                           The second flip must follow the last result of the retired
+                           generation.
+``ternary_delete``         Deletes committed and staged CAM entries under a key stream and
+                           checks NOT_FOUND for a second delete and a wrong rule ID, that a
+                           deleted committed entry stays occupied until cleanup, and that
+                           an entry added and deleted in one transaction is reused at once.
+``response_backlog``       Writes more short commands than the response FIFO holds without
+                           reading a response. ``RSP_LEVEL`` stays at 16 with commands left
+                           in the command FIFO, results keep flowing, and the responses
+                           then arrive in command order.
+=========================  ==============================================================
