@@ -3,7 +3,7 @@ TOP := cza_acl_top
 FILES := rtl/cza_acl.f
 export TMPDIR := /tmp
 
-.PHONY: lint test elab mutants model formal synth clean
+.PHONY: lint test elab mutants model formal synth gates gate-synth gate-sim gate-reset clean
 
 # the shipped build, then the ends of the parameter ranges and the proof build
 RANGES := 8,4,16 32,4,16 8,16,64 16,8,32 4,2,4
@@ -46,6 +46,35 @@ synth:
 	$(SYNTH_FLOW) synth
 	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl
 	python3 syn/report.py build/synth/reports/asap7/$(TOP)/base $(TOP)
+
+# gate-level checks on a reduced build, because the shipped netlist is too large to simulate
+GATE_TUPLES ?= 8
+GATE_BANKS ?= 4
+GATE_CAM ?= 16
+GATE_DIR := build/gate/$(GATE_TUPLES)_$(GATE_BANKS)_$(GATE_CAM)
+GATE_NETLIST := $(GATE_DIR)/synth/results/asap7/cza_gate_top/base/1_2_yosys.v
+GATE_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  WORK_HOME=$(CURDIR)/$(GATE_DIR)/synth NUM_CORES=2 DESIGN_NAME=cza_gate_top \
+  CZA_FILE_LIST=$(CURDIR)/$(GATE_DIR)/synth.f \
+  VERILOG_TOP_PARAMS="TUPLES $(GATE_TUPLES) BANKS $(GATE_BANKS) CAM_ENTRIES $(GATE_CAM)"
+GATE_ENV = GATE_DIR=$(GATE_DIR) GATE_NETLIST=$(GATE_NETLIST) FLOW_HOME=$(FLOW_HOME) \
+  GATE_TUPLES=$(GATE_TUPLES) GATE_BANKS=$(GATE_BANKS) GATE_CAM=$(GATE_CAM)
+
+gates: gate-synth
+	$(MAKE) gate-sim
+	$(MAKE) gate-reset
+
+gate-synth:
+	mkdir -p $(GATE_DIR)
+	{ sed -e 's|//.*||' $(FILES); echo dv/gate/cza_gate_top.sv; } | awk 'NF' >$(GATE_DIR)/synth.f
+	$(GATE_FLOW) synth
+	grep -i "cells" $(GATE_DIR)/synth/reports/asap7/cza_gate_top/base/synth_stat.txt | head -1
+
+gate-sim:
+	$(GATE_ENV) bash dv/gate/run_sim.sh
+
+gate-reset:
+	$(GATE_ENV) bash dv/gate/run_reset.sh
 
 clean:
 	rm -rf build

@@ -1,0 +1,8 @@
++incdir+dv/tests
+rtl/pkg/cza_pkg.sv
+dv/model/cza_ref_model.sv
+dv/tb/cza_tb_if.sv
+dv/tb/cza_tb_top.sv
+dv/gate/cza_gate_shim.sv
+dv/gate/fakeram7_256x256.v
+dv/gate/fakeregfile_128x64.v

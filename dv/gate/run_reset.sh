@@ -1,0 +1,32 @@
+#!/usr/bin/env bash
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+source dv/gate/gate_common.sh
+netlist_ready
+
+out=$GATE_DIR/reset
+cycles=${CYCLES:-1000}
+mkdir -p "$out"
+rm -f "$out/sim.vvp"
+
+python3 dv/gate/reset_ports.py "$GATE_NETLIST" rtl/pkg/cza_pkg.sv "$out/cza_gate_ports.svh" \
+  || fail "port header"
+
+SECONDS=0
+if ! timeout "${BUILD_TIMEOUT:-1800}" iverilog -g2012 -o "$out/sim.vvp" -I "$out" \
+     -s cza_gate_reset_tb dv/gate/cza_gate_reset_tb.sv "$GATE_NETLIST" "${cell_models[@]}" \
+     "${macro_models[@]}" >"$out/build.log" 2>&1; then
+  fail "Icarus build (see $out/build.log)"
+fi
+echo "build ${SECONDS}s"
+
+SECONDS=0
+status=0
+timeout "${RUN_TIMEOUT:-1800}" vvp -n "$out/sim.vvp" +CYCLES="$cycles" >"$out/reset.log" 2>&1 || status=$?
+echo "run ${SECONDS}s"
+grep "^ERROR\|^key_ready" "$out/reset.log" || true
+[ "$status" -ne 124 ] || fail "reset check: wall-clock time-out (see $out/reset.log)"
+if [ "$status" -ne 0 ] || ! grep -q "^TEST PASS" "$out/reset.log" || grep -q "^TEST FAIL" "$out/reset.log"; then
+  fail "reset check (see $out/reset.log)"
+fi
+echo "PASS control outputs known for $cycles cycles after reset on the $GATE_TUPLES/$GATE_BANKS/$GATE_CAM netlist"
