@@ -4,5 +4,3 @@ dv/model/cza_ref_model.sv
 dv/tb/cza_tb_if.sv
 dv/tb/cza_tb_top.sv
 dv/gate/cza_gate_shim.sv
-dv/gate/fakeram7_256x256.v
-dv/gate/fakeregfile_128x64.v
