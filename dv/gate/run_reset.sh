@@ -13,11 +13,12 @@ python3 dv/gate/reset_ports.py "$GATE_NETLIST" rtl/pkg/cza_pkg.sv "$out/cza_gate
   || fail "port header"
 
 SECONDS=0
-if ! timeout "${BUILD_TIMEOUT:-1800}" iverilog -g2012 -o "$out/sim.vvp" -I "$out" \
-     -s cza_gate_reset_tb dv/gate/cza_gate_reset_tb.sv "$GATE_NETLIST" "${cell_models[@]}" \
-     "${macro_models[@]}" >"$out/build.log" 2>&1; then
-  fail "Icarus build (see $out/build.log)"
-fi
+status=0
+timeout "${BUILD_TIMEOUT:-1800}" iverilog -g2012 -o "$out/sim.vvp" -I "$out" \
+  -s cza_gate_reset_tb dv/gate/cza_gate_reset_tb.sv "$GATE_NETLIST" "${cell_models[@]}" \
+  "${macro_models[@]}" >"$out/build.log" 2>&1 || status=$?
+[ "$status" -ne 124 ] || fail "Icarus build: time-out after ${BUILD_TIMEOUT:-1800}s"
+[ "$status" -eq 0 ] || fail "Icarus build (see $out/build.log)"
 echo "build ${SECONDS}s"
 
 SECONDS=0

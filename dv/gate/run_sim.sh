@@ -10,16 +10,17 @@ mkdir -p "$out"
 rm -f "$out/sim"
 
 SECONDS=0
-if ! timeout "${BUILD_TIMEOUT:-3600}" verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-     --x-assign unique --x-initial unique --timescale 1ns/1ps -CFLAGS -O1 -j 2 --build-jobs 2 \
-     --Mdir "$out" -o sim --top-module cza_tb_top \
-     +define+CZA_GATE_TUPLES="$GATE_TUPLES" +define+CZA_GATE_BANKS="$GATE_BANKS" \
-     +define+CZA_GATE_CAM="$GATE_CAM" \
-     -GTUPLES="$GATE_TUPLES" -GBANKS="$GATE_BANKS" -GCAM_ENTRIES="$GATE_CAM" \
-     -f dv/gate/cza_gate_tb.f "$GATE_NETLIST" "${cell_models[@]}" "${macro_models[@]}" \
-     >"$out/build.log" 2>&1; then
-  fail "gate-level build (see $out/build.log)"
-fi
+status=0
+timeout "${BUILD_TIMEOUT:-3600}" verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique --timescale 1ns/1ps -CFLAGS -O1 -j 2 --build-jobs 2 \
+  --Mdir "$out" -o sim --top-module cza_tb_top \
+  +define+CZA_GATE_TUPLES="$GATE_TUPLES" +define+CZA_GATE_BANKS="$GATE_BANKS" \
+  +define+CZA_GATE_CAM="$GATE_CAM" \
+  -GTUPLES="$GATE_TUPLES" -GBANKS="$GATE_BANKS" -GCAM_ENTRIES="$GATE_CAM" \
+  -f dv/gate/cza_gate_tb.f "$GATE_NETLIST" "${cell_models[@]}" "${macro_models[@]}" \
+  >"$out/build.log" 2>&1 || status=$?
+[ "$status" -ne 124 ] || fail "gate-level build: time-out after ${BUILD_TIMEOUT:-3600}s"
+[ "$status" -eq 0 ] || fail "gate-level build (see $out/build.log)"
 echo "build ${SECONDS}s"
 
 SECONDS=0
