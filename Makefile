@@ -60,9 +60,9 @@ GATE_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.
 GATE_ENV = GATE_DIR=$(GATE_DIR) GATE_NETLIST=$(GATE_NETLIST) FLOW_HOME=$(FLOW_HOME) \
   GATE_TUPLES=$(GATE_TUPLES) GATE_BANKS=$(GATE_BANKS) GATE_CAM=$(GATE_CAM)
 
+# both checks run even when the first one fails
 gates: gate-synth
-	$(MAKE) gate-sim
-	$(MAKE) gate-reset
+	status=0; $(MAKE) gate-sim || status=1; $(MAKE) gate-reset || status=1; exit $$status
 
 gate-synth:
 	mkdir -p $(GATE_DIR)
