@@ -31,7 +31,6 @@ build() {
 # coverage: line, branch and cover points, one data file per test; the stamp marks a
 # complete run of the default list
 coverage=${COVERAGE:-0}
-cover_points=dv/coverage/cza_cover_points.sv
 rm -rf "$out/coverage"
 if [ "$coverage" = 1 ]; then
   vflags+=(--coverage-line --coverage-user)
@@ -73,9 +72,7 @@ done
   done
   if ! grep -qx "$config" "$out/built.txt"; then
     echo "$config" >>"$out/built.txt"
-    extra=()
-    [ "$coverage" != 1 ] || [ ! -f "$cover_points" ] || extra=("$cover_points")
-    build "$config" </dev/null -f rtl/cza_acl.f -f dv/tb/cza_tb.f "${extra[@]}" --top-module cza_tb_top \
+    build "$config" </dev/null -f rtl/cza_acl.f -f dv/tb/cza_tb.f --top-module cza_tb_top \
       -GTUPLES="$tuples" -GBANKS="$banks" -GCAM_ENTRIES="$cam" "${params[@]}" || exit 1
   fi
   label=$(echo "${name}_${tuples}_${banks}_${cam}_$args" | tr -c 'A-Za-z0-9_\n' '_' | sed -E 's/_+$//')
