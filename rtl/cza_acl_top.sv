@@ -313,6 +313,33 @@ module cza_acl_top
     count_events.probe_match[BANKS-1:0] = probe_match;
   end
 
+  // configuration limits
+  function automatic bit power_of_two(int unsigned value);
+    return (value != 0) && ((value & (value - 1)) == 0);
+  endfunction
+
+  if ((CFG.tuples == 0) || (CFG.tuples > MAX_TUPLES)) begin : g_tuples_check
+    $error("tuples must be 1 to %0d", MAX_TUPLES);
+  end
+  if ((CFG.banks < 2) || (CFG.banks > MAX_BANKS) || (CFG.banks % 2 != 0)) begin : g_banks_check
+    $error("banks must be even, 2 to %0d", MAX_BANKS);
+  end
+  if ((CFG.cam_entries == 0) || (CFG.cam_entries > MAX_CAM)) begin : g_cam_check
+    $error("CAM entries must be 1 to %0d", MAX_CAM);
+  end
+  if (!power_of_two(CFG.rows) || (CFG.rows > 2 ** ROW_W)) begin : g_rows_check
+    $error("rows per bank must be a power of two up to %0d", 2 ** ROW_W);
+  end
+  if (!power_of_two(CFG.bloom_words) || (CFG.bloom_words > 2 ** WORD_W)) begin : g_bloom_check
+    $error("Bloom words must be a power of two up to %0d", 2 ** WORD_W);
+  end
+  if (!power_of_two(CFG.default_sets) || (CFG.default_sets > 2 ** SET_W)) begin : g_sets_check
+    $error("default-table sets must be a power of two up to %0d", 2 ** SET_W);
+  end
+  if ((CFG.relocation_depth == 0) || (CFG.relocation_depth > 3)) begin : g_depth_check
+    $error("relocation depth must be 1 to 3");
+  end
+
 `ifndef SYNTHESIS
   // credits
   credit_bound_a: assert property (@(posedge clk_i) disable iff (!rst_n)
