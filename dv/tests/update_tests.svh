@@ -1,0 +1,3 @@
+`include "test_cleanup_completion.svh"
+`include "test_ternary_delete.svh"
+`include "test_cam_occupancy.svh"
