@@ -25,6 +25,7 @@ rtl/update/cza_touched_list.sv
 rtl/update/cza_init_walk.sv
 rtl/update/cza_relocation.sv
 rtl/update/cza_cleanup.sv
+rtl/update/cza_table_update.sv
 rtl/update/cza_cmd_processor.sv
 rtl/update/cza_update_engine.sv
 rtl/cza_acl_top.sv

@@ -12,8 +12,7 @@ module cza_cmd_processor
   localparam int unsigned TUPLES = CFG.tuples,
   localparam int unsigned BANKS = CFG.banks,
   localparam int unsigned ROWS = CFG.rows,
-  localparam int unsigned CAM = CFG.cam_entries,
-  localparam int unsigned DEPTH = CFG.relocation_depth
+  localparam int unsigned CAM = CFG.cam_entries
 ) (
   input  logic                             clk_i,
   input  logic                             rst_ni,
@@ -55,20 +54,13 @@ module cza_cmd_processor
   localparam int unsigned INDEX_W = cza_clog2(RECORDS);
   localparam int unsigned COUNT_W = $clog2(RECORDS + 1);
   localparam int unsigned ENTRY_W = $clog2(BANKS * ROWS * 2 + CAM + 1);
-  localparam logic [BANK_W-1:0] HALF = BANK_W'(BANKS / 2);
   localparam int unsigned CAM_WAIT = 3;
 
   typedef enum logic [4:0] {
     PROC_IDLE,
     PROC_CHECK,
-    PROC_MASK,
-    PROC_HASH,
-    PROC_BUCKETS,
-    PROC_ACCESS,
-    PROC_PLACE,
-    PROC_RELOCATE,
+    PROC_TABLE,
     PROC_ADD_DONE,
-    PROC_FIND,
     PROC_DELETE_DONE,
     PROC_CAM_FREE,
     PROC_CAM_ADD,
@@ -80,7 +72,6 @@ module cza_cmd_processor
   } proc_state_e;
 
   proc_state_e state;
-  proc_state_e access_return;
   cmd_t command;
   rsp_t response;
   logic command_open;
@@ -106,30 +97,19 @@ module cza_cmd_processor
   logic [15:0] table_used;
   logic [7:0] cam_used;
 
-  // add and delete
-  cza_key_t masked_key;
-  cza_key_t tuple_mask;
-  logic hash_wait;
-  logic [TUPLE_W-1:0] hash_tuple;
-  logic [HASH_W-1:0] hash;
-  logic [HASH_A_W-1:0] hash_a;
-  cza_bucket_t [1:0] bucket;
-  cza_bloom_index_t bloom_index;
-  logic place_channel;
+  // add and delete in the hash tables
+  logic table_start;
+  logic table_done;
+  logic table_hit;
+  cza_bucket_t place_bucket;
   logic place_slot;
   logic delete_released;
-  logic [1:0][1:0] slot_free;
-  logic [1:0][1:0] free_count;
-  logic [1:0][1:0] slot_hit;
-
-  // bank accesses of the command
-  logic [1:0] access_mask;
-  logic [1:0] access_issued;
-  logic [1:0] access_answered;
-  logic [1:0][BANK_W-1:0] access_bank;
-  bank_req_t [1:0] access_req;
-  logic op_pending;
-  logic op_waiting;
+  logic [HASH_A_W-1:0] hash_a;
+  cza_key_t masked_key;
+  cza_key_t tuple_mask;
+  logic table_op_valid;
+  cza_bloom_index_t bloom_index;
+  logic table_quiet;
 
   // cam
   logic cam_free_any;
@@ -163,24 +143,8 @@ module cza_cmd_processor
   logic touched_full;
   logic cleanup_busy;
   logic cleanup_done;
-  logic relocation_start;
-  logic relocation_busy;
-  logic relocation_done;
-  logic relocation_found;
-  logic relocation_root;
-  logic relocation_slot;
-
-  logic [1:0] channel_issue_ready;
-  logic [1:0] channel_rsp_valid;
-  bank_rsp_t [1:0] channel_rsp;
-  logic [1:0] channel_busy;
-
-  logic relocation_issue_valid;
-  logic [BANK_W-1:0] relocation_issue_bank;
-  bank_req_t relocation_issue_req;
   logic [BANKS-1:0] cleanup_req_valid;
   bank_req_t [BANKS-1:0] cleanup_req;
-  logic [1:0] command_issue_valid;
 
   logic cleanup_cam_write_valid;
   cam_write_t cleanup_cam_write;
@@ -200,12 +164,6 @@ module cza_cmd_processor
   logic table_drop;
   logic cam_add;
   logic cam_drop;
-
-  function automatic logic [ALT_W-1:0] alternate_of(input cza_bucket_t target);
-    logic [HALF_W-1:0] bank_in_half;
-    bank_in_half = HALF_W'((target.bank >= HALF) ? target.bank - HALF : target.bank);
-    return {bank_in_half, target.row};
-  endfunction
 
   function automatic logic [31:0] table_location(input cza_bucket_t target, input logic slot);
     return {18'd0, target.bank, target.row, slot};
@@ -234,55 +192,21 @@ module cza_cmd_processor
     .status_o(check_status)
   );
 
-  // bucket choice: more free slots, left on a tie, slot 0 first
-  always_comb begin
-    for (int c = 0; c < 2; c++) begin
-      for (int s = 0; s < 2; s++) begin
-        slot_free[c][s] = (channel_rsp[c].valid[s] == 2'b00);
-        slot_hit[c][s] = channel_rsp[c].match[s] && channel_rsp[c].valid[s][next_generation];
-      end
-      free_count[c] = 2'(slot_free[c][0]) + 2'(slot_free[c][1]);
-    end
-  end
-
   assign cmd_ready_o = (state == PROC_IDLE) && !init_busy_i && !cleanup_busy && rsp_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state <= PROC_IDLE;
-      access_return <= PROC_IDLE;
       command_open <= 1'b0;
       tuple_cfg <= '0;
-      access_mask <= '0;
-      access_issued <= '0;
-      access_answered <= '0;
-      op_pending <= 1'b0;
-      op_waiting <= 1'b0;
-      hash_wait <= 1'b0;
-      hash_tuple <= '0;
       cam_wait <= '0;
       cam_index <= '0;
       cam_owned_entry <= '0;
       cam_released <= 1'b0;
       cam_tuple <= '0;
-      delete_released <= 1'b0;
-      place_channel <= 1'b0;
-      place_slot <= 1'b0;
     end else begin
-      if (cmd_valid_i && cmd_ready_o) begin
-        command_open <= 1'b1;
-      end else if (rsp_valid_o && rsp_ready_i) begin
-        command_open <= 1'b0;
-      end
-
-      // counter op handshake
-      if (op_pending && op_ready_i && !cleanup_busy) begin
-        op_pending <= 1'b0;
-        op_waiting <= 1'b1;
-      end
-      if (op_waiting && op_done_i) begin
-        op_waiting <= 1'b0;
-      end
+      command_open <= (cmd_valid_i && cmd_ready_o)
+                      || (command_open && !(rsp_valid_o && rsp_ready_i));
 
       unique case (state)
         PROC_IDLE: begin
@@ -296,7 +220,7 @@ module cza_cmd_processor
             state <= PROC_RESPOND;
           end else begin
             unique case (opcode)
-              OPCODE_ADD, OPCODE_DELETE: state <= PROC_MASK;
+              OPCODE_ADD, OPCODE_DELETE: state <= PROC_TABLE;
               OPCODE_ADD_TERNARY: begin
                 cam_wait <= '0;
                 state <= PROC_CAM_FREE;
@@ -313,96 +237,17 @@ module cza_cmd_processor
           end
         end
 
-        PROC_MASK: begin
-          hash_wait <= 1'b0;
-          hash_tuple <= tuple;
-          state <= PROC_HASH;
-        end
-
-        PROC_HASH: begin
-          hash_wait <= 1'b1;
-          if (hash_wait) begin
-            state <= PROC_BUCKETS;
-          end
-        end
-
-        PROC_BUCKETS: begin
-          access_mask <= 2'b11;
-          access_issued <= '0;
-          access_answered <= '0;
-          access_return <= (opcode == OPCODE_ADD) ? PROC_PLACE : PROC_FIND;
-          state <= PROC_ACCESS;
-        end
-
-        PROC_ACCESS: begin
-          access_issued <= access_issued | (command_issue_valid & channel_issue_ready);
-          access_answered <= access_answered | (access_mask & channel_rsp_valid);
-          if (((access_answered | channel_rsp_valid) & access_mask) == access_mask
-              && !op_pending && !(op_waiting && !op_done_i)) begin
-            access_mask <= '0;
-            state <= access_return;
-          end
-        end
-
-        PROC_PLACE: begin
-          if ((free_count[0] != '0) || (free_count[1] != '0)) begin
-            place_channel <= (free_count[1] > free_count[0]);
-            place_slot <= (free_count[1] > free_count[0]) ? !slot_free[1][0] : !slot_free[0][0];
-            op_pending <= 1'b1;
-            access_mask <= (free_count[1] > free_count[0]) ? 2'b10 : 2'b01;
-            access_issued <= '0;
-            access_answered <= '0;
-            access_return <= PROC_ADD_DONE;
-            state <= PROC_ACCESS;
-          end else if (DEPTH != 0) begin
-            state <= PROC_RELOCATE;
-          end else begin
-            cam_wait <= '0;
-            state <= PROC_CAM_FREE;
-          end
-        end
-
-        PROC_RELOCATE: begin
-          if (relocation_done) begin
-            if (relocation_found) begin
-              place_channel <= relocation_root;
-              place_slot <= relocation_slot;
-              op_pending <= 1'b1;
-              access_mask <= relocation_root ? 2'b10 : 2'b01;
-              access_issued <= '0;
-              access_answered <= '0;
-              access_return <= PROC_ADD_DONE;
-              state <= PROC_ACCESS;
-            end else begin
+        PROC_TABLE: begin
+          if (table_done) begin
+            if (table_hit) begin
+              state <= (opcode == OPCODE_ADD) ? PROC_ADD_DONE : PROC_DELETE_DONE;
+            end else if (opcode == OPCODE_ADD) begin
               cam_wait <= '0;
               state <= PROC_CAM_FREE;
+            end else begin
+              state <= PROC_CAM_SEARCH;
             end
           end
-        end
-
-        PROC_ADD_DONE: begin
-          state <= PROC_RESPOND;
-        end
-
-        PROC_FIND: begin
-          if (|slot_hit) begin
-            place_channel <= !(|slot_hit[0]);
-            place_slot <= (|slot_hit[0]) ? !slot_hit[0][0] : !slot_hit[1][0];
-            delete_released <= (|slot_hit[0])
-                               ? !channel_rsp[0].valid[!slot_hit[0][0]][generation_o]
-                               : !channel_rsp[1].valid[!slot_hit[1][0]][generation_o];
-            access_mask <= (|slot_hit[0]) ? 2'b01 : 2'b10;
-            access_issued <= '0;
-            access_answered <= '0;
-            access_return <= PROC_DELETE_DONE;
-            state <= PROC_ACCESS;
-          end else begin
-            state <= PROC_CAM_SEARCH;
-          end
-        end
-
-        PROC_DELETE_DONE: begin
-          state <= PROC_RESPOND;
         end
 
         PROC_CAM_FREE: begin
@@ -411,10 +256,6 @@ module cza_cmd_processor
             state <= cam_free_any ? PROC_CAM_ADD : PROC_RESPOND;
             cam_index <= cam_free_index;
           end
-        end
-
-        PROC_CAM_ADD: begin
-          state <= PROC_RESPOND;
         end
 
         PROC_CAM_SEARCH: begin
@@ -427,16 +268,12 @@ module cza_cmd_processor
           end
         end
 
-        PROC_CAM_CLEAR: begin
-          state <= PROC_RESPOND;
-        end
-
-        PROC_SET_DEFAULT: begin
+        PROC_ADD_DONE, PROC_DELETE_DONE, PROC_CAM_ADD, PROC_CAM_CLEAR, PROC_SET_DEFAULT: begin
           state <= PROC_RESPOND;
         end
 
         PROC_COMMIT: begin
-          if (channel_busy == '0 && !op_pending && !op_waiting) begin
+          if (table_quiet) begin
             state <= PROC_RESPOND;
           end
         end
@@ -452,71 +289,48 @@ module cza_cmd_processor
     end
   end
 
-  // datapath registers
   always_ff @(posedge clk_i) begin
     if (cmd_valid_i && cmd_ready_o) begin
       command <= cmd_i;
     end
-    if (state == PROC_MASK) begin
-      masked_key <= cza_mask_key(key, tuple_cfg[tuple]);
-      tuple_mask <= cza_tuple_mask(tuple_cfg[tuple]);
-    end
-    if (state == PROC_BUCKETS) begin
-      hash_a <= hash[HASH_A_W-1:0];
-      bloom_index <= cza_bloom_index(hash[HASH_A_W-1:0], CFG.bloom_words);
-      {bucket[0], bucket[1]} <= cza_buckets(hash[HASH_W-1:HASH_A_W], BANKS, ROWS);
-    end
   end
 
-  // bank requests of the command
-  always_comb begin
-    for (int c = 0; c < 2; c++) begin
-      command_issue_valid[c] = (state == PROC_ACCESS) && access_mask[c] && !access_issued[c];
-      access_bank[c] = bucket[c].bank;
-      access_req[c] = '0;
-      access_req[c].row = bucket[c].row;
-      access_req[c].generation = generation_o;
-      access_req[c].data.key = masked_key;
-      access_req[c].data.tuple = tuple;
-      access_req[c].data.rule_id = rule_id;
-      access_req[c].slot = place_slot;
-      if (access_return == PROC_ADD_DONE) begin
-        access_req[c].op = BANK_OP_WRITE;
-        access_req[c].valid[generation_o] = 1'b0;
-        access_req[c].valid[next_generation] = 1'b1;
-        access_req[c].data.prio = prio;
-        access_req[c].data.action = action;
-        access_req[c].data.alternate = alternate_of(bucket[1-c]);
-      end else if (access_return == PROC_DELETE_DONE) begin
-        access_req[c].op = BANK_OP_VALID_WRITE;
-        access_req[c].valid[generation_o] = !delete_released;
-        access_req[c].valid[next_generation] = 1'b0;
-      end else begin
-        access_req[c].op = BANK_OP_SEARCH;
-      end
-    end
-  end
+  assign table_start = (state == PROC_CHECK) && (check_status == STATUS_OK)
+                       && (opcode inside {OPCODE_ADD, OPCODE_DELETE});
 
-  cza_bank_port #(
+  cza_table_update #(
     .CFG(CFG),
     .bank_req_t(bank_req_t),
     .bank_rsp_t(bank_rsp_t)
-  ) u_bank_port (
+  ) u_table_update (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
-    .relocation_select_i(relocation_busy),
-    .command_valid_i(command_issue_valid),
-    .command_bank_i(access_bank),
-    .command_req_i(access_req),
-    .relocation_valid_i(relocation_issue_valid),
-    .relocation_bank_i(relocation_issue_bank),
-    .relocation_req_i(relocation_issue_req),
-    .cleanup_valid_i(cleanup_req_valid),
+    .start_i(table_start),
+    .add_i(opcode == OPCODE_ADD),
+    .tuple_i(tuple),
+    .tuple_cfg_i(tuple_cfg[tuple]),
+    .key_i(key),
+    .prio_i(prio),
+    .action_i(action),
+    .rule_id_i(rule_id),
+    .generation_i(generation_o),
+    .accepted_next_i(accepted_next),
+    .emitted_i(emitted),
+    .done_o(table_done),
+    .hit_o(table_hit),
+    .bucket_o(place_bucket),
+    .slot_o(place_slot),
+    .released_o(delete_released),
+    .hash_a_o(hash_a),
+    .masked_key_o(masked_key),
+    .tuple_mask_o(tuple_mask),
+    .op_valid_o(table_op_valid),
+    .op_ready_i(op_ready_i && !cleanup_busy),
+    .op_index_o(bloom_index),
+    .op_done_i(op_done_i),
+    .quiet_o(table_quiet),
+    .cleanup_req_valid_i(cleanup_req_valid),
     .cleanup_req_i(cleanup_req),
-    .ready_o(channel_issue_ready),
-    .rsp_valid_o(channel_rsp_valid),
-    .rsp_o(channel_rsp),
-    .busy_o(channel_busy),
     .bank_req_valid_o(bank_req_valid_o),
     .bank_req_o(bank_req_o),
     .bank_req_ready_i(bank_req_ready_i),
@@ -524,45 +338,7 @@ module cza_cmd_processor
     .bank_rsp_i(bank_rsp_i)
   );
 
-  cza_h3_unit #(
-    .CFG(CFG)
-  ) u_hash (
-    .clk_i(clk_i),
-    .masked_key_i(masked_key),
-    .tuple_i(hash_tuple),
-    .hash_o(hash)
-  );
-
-  assign relocation_start = (state == PROC_PLACE) && (free_count[0] == '0)
-                            && (free_count[1] == '0) && (DEPTH != 0);
-
-  cza_relocation #(
-    .CFG(CFG),
-    .bank_req_t(bank_req_t),
-    .bank_rsp_t(bank_rsp_t)
-  ) u_relocation (
-    .clk_i(clk_i),
-    .rst_ni(rst_ni),
-    .start_i(relocation_start),
-    .root_bucket_i(bucket),
-    .root_valid_i({channel_rsp[1].valid, channel_rsp[0].valid}),
-    .root_alternate_i({channel_rsp[1].alternate, channel_rsp[0].alternate}),
-    .busy_o(relocation_busy),
-    .done_o(relocation_done),
-    .found_o(relocation_found),
-    .root_o(relocation_root),
-    .slot_o(relocation_slot),
-    .issue_valid_o(relocation_issue_valid),
-    .issue_ready_i(channel_issue_ready[0]),
-    .issue_bank_o(relocation_issue_bank),
-    .issue_req_o(relocation_issue_req),
-    .rsp_valid_i(channel_rsp_valid[0]),
-    .rsp_i(channel_rsp[0]),
-    .accepted_next_i(accepted_next),
-    .emitted_i(emitted)
-  );
-
-  assign flip = (state == PROC_COMMIT) && (channel_busy == '0) && !op_pending && !op_waiting;
+  assign flip = (state == PROC_COMMIT) && table_quiet;
 
   cza_generation #(
     .CFG(CFG)
@@ -586,8 +362,8 @@ module cza_cmd_processor
     append_record = '0;
     append_record.tuple = tuple;
     append_record.hash_a = hash_a;
-    append_record.bank = bucket[place_channel].bank;
-    append_record.row = bucket[place_channel].row;
+    append_record.bank = place_bucket.bank;
+    append_record.row = place_bucket.row;
     append_record.slot = place_slot;
     append_record.cam_index = cam_index;
     append_record.set_id = set_id;
@@ -677,7 +453,8 @@ module cza_cmd_processor
   );
 
   // cam entries: lowest free one, tuple-rule scan and the delete ternary check
-  assign lookup_start = ((state == PROC_FIND) && !(|slot_hit))
+  assign lookup_start = ((state == PROC_TABLE) && table_done && !table_hit
+                         && (opcode == OPCODE_DELETE))
                         || ((state == PROC_CHECK) && (check_status == STATUS_OK)
                             && (opcode == OPCODE_DELETE_TERNARY));
 
@@ -713,7 +490,7 @@ module cza_cmd_processor
   );
 
   // counting bloom ops: increments from adds, decrements from cleanup
-  assign op_valid_o = cleanup_busy ? cleanup_op_valid : op_pending;
+  assign op_valid_o = cleanup_busy ? cleanup_op_valid : table_op_valid;
   assign op_increment_o = !cleanup_busy;
   assign op_tuple_o = cleanup_busy ? cleanup_op_tuple : tuple;
   assign op_index_o = cleanup_busy ? cleanup_op_index : bloom_index;
@@ -782,11 +559,8 @@ module cza_cmd_processor
         response.result <= {table_used, cam_used, 6'd0, cleanup_busy, generation_o};
       end
     end
-    if (state == PROC_ADD_DONE) begin
-      response.result <= table_location(bucket[place_channel], place_slot);
-    end
-    if (state == PROC_DELETE_DONE) begin
-      response.result <= table_location(bucket[place_channel], place_slot);
+    if (state inside {PROC_ADD_DONE, PROC_DELETE_DONE}) begin
+      response.result <= table_location(place_bucket, place_slot);
     end
     if (state == PROC_CAM_FREE && 32'(cam_wait) == CAM_WAIT && !cam_free_any) begin
       response.status <= STATUS_FULL;
@@ -820,8 +594,8 @@ module cza_cmd_processor
   end
 
 `ifndef SYNTHESIS
-  commit_quiet_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    flip |-> (channel_busy == '0) && !op_pending && !op_waiting && !relocation_busy);
+  table_done_while_waiting_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    table_done |-> (state == PROC_TABLE));
   flip_only_on_commit_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
     (generation_o != $past(generation_o)) |-> $past(flip));
   flip_when_clean_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
