@@ -69,7 +69,7 @@ module cza_cleanup
   logic [BANKS-1:0][ROW_W-1:0] settle_row;
   logic [BANKS-1:0] settle_slot;
   logic settle_load;
-  logic op_waiting;
+  logic decrement_waiting;
 
   assign cam_bit = cam_entry_valid_i[CAM_INDEX_W'(record.cam_index)][generation_i];
   assign record_bank = BANK_INDEX_W'(record.bank);
@@ -82,16 +82,16 @@ module cza_cleanup
     if (!rst_ni) begin
       settle_pending <= '0;
       settle_outstanding <= '0;
-      op_waiting <= 1'b0;
+      decrement_waiting <= 1'b0;
     end else begin
       settle_pending <= (settle_pending & ~bank_req_ready_i)
                         | (BANKS'(settle_load) << record_bank);
       settle_outstanding <= (settle_outstanding & ~bank_rsp_valid_i)
                             | (settle_pending & bank_req_ready_i);
       if (op_valid_o && op_ready_i) begin
-        op_waiting <= 1'b1;
+        decrement_waiting <= 1'b1;
       end else if (op_done_i) begin
-        op_waiting <= 1'b0;
+        decrement_waiting <= 1'b0;
       end
     end
   end
@@ -153,7 +153,7 @@ module cza_cleanup
           end
         end
         CLEANUP_DECREMENT: begin
-          if (op_ready_i && !op_waiting) begin
+          if (op_ready_i && !decrement_waiting) begin
             state <= CLEANUP_NEXT;
           end
         end
@@ -163,7 +163,7 @@ module cza_cleanup
         end
         CLEANUP_NEXT: begin
           if (index == count) begin
-            if ((settle_pending == '0) && (settle_outstanding == '0) && !op_waiting) begin
+            if ((settle_pending == '0) && (settle_outstanding == '0) && !decrement_waiting) begin
               done_o <= 1'b1;
               state <= CLEANUP_IDLE;
             end
@@ -186,7 +186,7 @@ module cza_cleanup
   assign read_o = (state == CLEANUP_READ);
   assign read_index_o = INDEX_W'(index);
 
-  assign op_valid_o = (state == CLEANUP_DECREMENT) && !op_waiting;
+  assign op_valid_o = (state == CLEANUP_DECREMENT) && !decrement_waiting;
   assign op_tuple_o = record.tuple;
   assign op_index_o = cza_bloom_index(record.hash_a, CFG.bloom_words);
 
