@@ -56,7 +56,8 @@ Registers
 offset   name              kind   contents
 =======  ================  =====  ==================================================================
 0x000    ``ID``            RO     0x435a4143
-0x004    ``VERSION``       RO     0x00010000
+0x004    ``VERSION``       RO     [15:0] minor version, [31:16] major version (0x00010000,
+                                  release 1.0)
 0x008    ``CONFIG0``       RO     [7:0] tuples, [15:8] banks, [23:16] CAM entries,
                                   [31:24] relocation depth
 0x00c    ``CONFIG1``       RO     [15:0] rows per bank, [23:16] Bloom words per tuple,

@@ -34,6 +34,10 @@
 #define CZA_ID_VALUE          0x435a4143u
 #define CZA_VERSION_VALUE     0x00010000u
 
+/* version fields */
+#define CZA_VERSION_MAJOR(v)       (((v) >> 16) & 0xffffu)
+#define CZA_VERSION_MINOR(v)       ((v) & 0xffffu)
+
 /* config fields */
 #define CZA_CONFIG0_TUPLES(v)      ((v) & 0xffu)
 #define CZA_CONFIG0_BANKS(v)       (((v) >> 8) & 0xffu)

@@ -332,7 +332,9 @@ package cza_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_COMMANDS = 12'h09c;
   localparam logic [AXIL_ADDR_W-1:0] REG_ERRORS = 12'h0a0;
   localparam logic [31:0] ID_VALUE = 32'h435a_4143;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [15:0] VERSION_MAJOR = 16'd1;
+  localparam logic [15:0] VERSION_MINOR = 16'd0;
+  localparam logic [31:0] VERSION_VALUE = {VERSION_MAJOR, VERSION_MINOR};
 
   // prefix masks
   function automatic logic [127:0] cza_prefix128(input logic [7:0] length);
