@@ -11,7 +11,6 @@ module cza_command_points
   input logic [OPCODE_W-1:0]       opcode_i,
   input cza_status_e               status_i,
   input logic                      tuple_rule_to_cam_i,
-  input logic                      readd_i,
   input logic                      commit_in_cleanup_i,
   input logic                      touched_full_i,
   input logic                      response_stall_i,
@@ -91,8 +90,6 @@ module cza_command_points
     response_i && (status_i == STATUS_FULL) && (opcode_i == OPCODE_ADD) && !changed_q);
 
   // transactions
-  readd_in_transaction_c: cover property (@(posedge clk_i) disable iff (!rst_ni)
-    readd_i);
   second_commit_in_cleanup_c: cover property (@(posedge clk_i) disable iff (!rst_ni)
     commit_in_cleanup_i);
   touched_list_full_c: cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -285,11 +282,6 @@ bind cza_cmd_processor cza_command_points #(
   .opcode_i(opcode),
   .status_i(rsp_o.status),
   .tuple_rule_to_cam_i((state == PROC_CAM_ADD) && (opcode == OPCODE_ADD)),
-  .readd_i((state == PROC_PLACE) && (opcode == OPCODE_ADD)
-           && ((channel_rsp[0].match[0] && (channel_rsp[0].valid[0] == {1'b0, 1'b1} << generation_o))
-               || (channel_rsp[0].match[1] && (channel_rsp[0].valid[1] == {1'b0, 1'b1} << generation_o))
-               || (channel_rsp[1].match[0] && (channel_rsp[1].valid[0] == {1'b0, 1'b1} << generation_o))
-               || (channel_rsp[1].match[1] && (channel_rsp[1].valid[1] == {1'b0, 1'b1} << generation_o)))),
   .commit_in_cleanup_i(cleanup_busy && cmd_valid_i && (cmd_i.opcode == OPCODE_COMMIT)),
   .touched_full_i(touched_full),
   .response_stall_i(cmd_valid_i && !rsp_ready_i),
@@ -298,6 +290,28 @@ bind cza_cmd_processor cza_command_points #(
   .cam_write_i(cam_write_valid_o),
   .counter_op_i(op_valid_o),
   .default_write_i(default_write_valid_o)
+);
+
+// an add that finds its rule valid only in the current generation, a delete of this transaction
+module cza_readd_points (
+  input logic clk_i,
+  input logic rst_ni,
+  input logic readd_i
+);
+
+  readd_in_transaction_c: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    readd_i);
+
+endmodule
+
+bind cza_table_update cza_readd_points u_readd_points (
+  .clk_i(clk_i),
+  .rst_ni(rst_ni),
+  .readd_i((state == TABLE_PLACE) && add_i
+           && ((channel_rsp[0].match[0] && (channel_rsp[0].valid[0] == {1'b0, 1'b1} << generation_i))
+               || (channel_rsp[0].match[1] && (channel_rsp[0].valid[1] == {1'b0, 1'b1} << generation_i))
+               || (channel_rsp[1].match[0] && (channel_rsp[1].valid[0] == {1'b0, 1'b1} << generation_i))
+               || (channel_rsp[1].match[1] && (channel_rsp[1].valid[1] == {1'b0, 1'b1} << generation_i))))
 );
 
 bind cza_relocation cza_relocation_points u_relocation_points (

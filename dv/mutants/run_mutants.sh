@@ -16,15 +16,6 @@ export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
 run_mutant() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
   local copy=$out/$id
-  # a row listed as equivalent must be proved so again by eqy, never taken on trust
-  if grep -q "^$id " dv/mutants/equivalent.txt; then
-    if JOBS=2 bash dv/mutants/prove_equivalent.sh "$id" >"$out/$id.log" 2>&1; then
-      echo "$id EQUIVALENT $test"
-    else
-      echo "$id NOT_PROVEN $test"
-    fi
-    return
-  fi
   mkdir -p "$copy"
   cp -r rtl dv lint "$copy"/
   # the drawn line, the one line of its file that still holds the same text after edits
@@ -93,9 +84,8 @@ done | xargs -0 -n 6 -P "$((jobs / 2 > 0 ? jobs / 2 : 1))" bash -c 'run_mutant "
 
 total=$(wc -l <"$out/results.txt")
 killed=$(grep -c ' KILLED ' "$out/results.txt" || true)
-equivalent=$(grep -c ' EQUIVALENT ' "$out/results.txt" || true)
-survivors=$(awk '$2 == "SURVIVED" || $2 == "TIMEOUT" || $2 == "NOT_PROVEN" {print $1}' "$out/results.txt" | grep -vxFf <(awk 'NF{print $1}' "$waived" 2>/dev/null) || true)
-echo "mutants: $total run, $killed killed, $equivalent proved equivalent, survivors not waived: ${survivors:-none}"
+survivors=$(awk '$2 == "SURVIVED" || $2 == "TIMEOUT" {print $1}' "$out/results.txt" | grep -vxFf <(awk 'NF{print $1}' "$waived" 2>/dev/null) || true)
+echo "mutants: $total run, $killed killed, survivors not waived: ${survivors:-none}"
 [ "$total" -gt 0 ] || { echo "no mutant ran"; exit 1; }
 broken=$(awk '$2 == "GONE" || $2 == "NO_BUILD" {print $1}' "$out/results.txt")
 [ -z "$broken" ] || echo "rows whose line is gone or that do not build: $broken"

@@ -230,6 +230,8 @@ module cza_cleanup
     (settle_pending != '0) |-> busy_o);
   start_when_idle_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
     start_i |-> (state == CLEANUP_IDLE));
+  op_done_answers_op_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    op_done_i |-> decrement_waiting);
   walk_after_drain_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
     (state == CLEANUP_DRAIN) && !old_drained_i |=> (state == CLEANUP_DRAIN));
   index_in_list_a: assert property (@(posedge clk_i) disable iff (!rst_ni)

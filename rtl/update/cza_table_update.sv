@@ -398,6 +398,8 @@ module cza_table_update
     start_i |-> (state == TABLE_IDLE));
   relocation_while_placing_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
     relocation_busy |-> (state == TABLE_RELOCATE));
+  op_done_answers_op_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    op_done_i |-> op_waiting);
 `endif
 
 endmodule
