@@ -10,7 +10,8 @@ latency lookup
 bloom_cover: mode cover
 multiclock off
 generation: depth 24
-load: depth 45
+bloom: depth 40
+bloom_cover: depth 40
 order: depth 30
 latency: depth 75
 
@@ -19,16 +20,19 @@ smtbmc bitwuzla
 
 [script]
 generation: read_slang -D SYNTHESIS -D CZA_PROVE_GENERATION -f files.f --top cza_formal_harness
-bloom: read_slang -D SYNTHESIS -D CZA_PROVE_BLOOM -f files.f --top cza_formal_harness
-bloom_cover: read_slang -D SYNTHESIS -D CZA_PROVE_BLOOM -D CZA_COVER_BLOOM -f files.f --top cza_formal_harness
+bloom: read_slang -D SYNTHESIS -D CZA_PROVE_BLOOM -f files.f --top cza_bloom_harness
+bloom_cover: read_slang -D SYNTHESIS -D CZA_COVER_BLOOM -f files.f --top cza_bloom_harness
 order: read_slang -D SYNTHESIS -D CZA_PROVE_ORDER -f files.f --top cza_formal_harness
 latency: read_slang -D SYNTHESIS -D CZA_PROVE_LATENCY -D CZA_FORMAL_READY -D CZA_FORMAL_WORST -f files.f --top cza_formal_harness
-prep -top cza_formal_harness
+lookup: prep -top cza_formal_harness
 lookup: cutpoint w:dut.generation w:dut.init_busy w:dut.tuple_cfg w:dut.positive w:dut.hash
 lookup: cutpoint w:dut.bloom_write_valid w:dut.default_write_valid w:dut.cam_write_valid
 lookup: cutpoint w:dut.cam_write w:dut.default_write w:dut.bank_req_valid w:dut.bank_req
 lookup: cutpoint w:dut.cam_result w:dut.default_action
-load: cutpoint w:dut.u_update_engine.cmd_valid w:dut.u_update_engine.cmd w:dut.u_update_engine.rsp_ready
+load: prep -top cza_bloom_harness
+load: cutpoint w:u_update_engine.cmd_valid w:u_update_engine.cmd w:u_update_engine.rsp_ready
+load: cutpoint w:u_update_engine.init_busy w:u_update_engine.init_bloom_valid
+load: cutpoint w:u_update_engine.counter_clear_valid w:u_update_engine.init_default_valid
 memory_map
 opt -fast
 splitcells

@@ -19,6 +19,10 @@ module cza_properties_sva
   input cza_tuple_cfg_t [TUPLES-1:0]   tuple_cfg_i,
   input logic [BANKS-1:0]              update_valid_i,
   input cza_bank_req_t [BANKS-1:0]     update_i,
+  input logic                          generation_i,
+  input logic                          bloom_write_valid_i,
+  input logic                          bloom_write_all_i,
+  input cza_bloom_write_t              bloom_write_i,
   input logic                          result_valid_i,
   input logic                          result_ready_i,
   input logic                          emit_i,
@@ -26,6 +30,7 @@ module cza_properties_sva
 );
 
   localparam int unsigned ROWS = CFG.rows;
+  localparam int unsigned WORDS = CFG.bloom_words;
   localparam int unsigned ENTRIES = CFG.reorder_entries;
   localparam int unsigned COUNT_W = 32;
 
@@ -77,6 +82,7 @@ module cza_properties_sva
   logic [1:0] slot_valid_q [BANKS][ROWS][2];
   logic [TUPLE_W-1:0] slot_tuple_q [BANKS][ROWS][2];
   cza_key_t slot_key_q [BANKS][ROWS][2];
+  cza_bloom_index_t slot_index_q [BANKS][ROWS][2];
   logic [TUPLES-1:0] bloom_missed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -110,6 +116,81 @@ module cza_properties_sva
       if (update_valid_i[b] && (update_i[b].op == BANK_OP_WRITE)) begin
         slot_tuple_q[b][update_i[b].row][update_i[b].slot] <= update_i[b].data.tuple;
         slot_key_q[b][update_i[b].row][update_i[b].slot] <= update_i[b].data.key;
+        slot_index_q[b][update_i[b].row][update_i[b].slot]
+          <= cza_bloom_index(HASH_A_W'(cza_h3(update_i[b].data.key, update_i[b].data.tuple)), WORDS);
+      end
+    end
+  end
+
+  // Bloom array shadow from the masked write port
+  logic [BLOOM_BITS-1:0] bloom_q [TUPLES][WORDS];
+
+  always_ff @(posedge clk_i) begin
+    if (bloom_write_valid_i) begin
+      for (int unsigned t = 0; t < TUPLES; t++) begin
+        if (bloom_write_all_i || (32'(bloom_write_i.tuple) == t)) begin
+          bloom_q[t][bloom_write_i.word] <= (bloom_q[t][bloom_write_i.word] & ~bloom_write_i.mask)
+                                            | (bloom_write_i.data & bloom_write_i.mask);
+        end
+      end
+    end
+  end
+
+  // Bloom invariant: every slot valid in the active generation has the three bits of its
+  // stored key set. It is checked where it can break, at a counter write that clears bits and
+  // at a generation flip, because a scan of every slot in every cycle is too slow.
+  logic generation_q;
+  logic clear_hit_q;
+  logic flip_hit_q;
+
+  function automatic logic names_bit(input cza_bloom_index_t index, input logic [BIT_W-1:0] bit_index);
+    return (index.position[0] == bit_index) || (index.position[1] == bit_index)
+           || (index.position[2] == bit_index);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      generation_q <= 1'b0;
+      clear_hit_q <= 1'b0;
+      flip_hit_q <= 1'b0;
+    end else begin
+      generation_q <= generation_i;
+      clear_hit_q <= 1'b0;
+      flip_hit_q <= 1'b0;
+      if (bloom_write_valid_i && !bloom_write_all_i
+          && ((bloom_write_i.mask & ~bloom_write_i.data) != '0)) begin
+        for (int unsigned b = 0; b < BANKS; b++) begin
+          for (int unsigned r = 0; r < ROWS; r++) begin
+            for (int unsigned s = 0; s < 2; s++) begin
+              if (slot_valid_q[b][r][s][generation_i]
+                  && (slot_tuple_q[b][r][s] == bloom_write_i.tuple)
+                  && (slot_index_q[b][r][s].word == bloom_write_i.word)) begin
+                for (int unsigned p = 0; p < BLOOM_BITS; p++) begin
+                  if (bloom_write_i.mask[p] && !bloom_write_i.data[p]
+                      && names_bit(slot_index_q[b][r][s], BIT_W'(p))) begin
+                    clear_hit_q <= 1'b1;
+                  end
+                end
+              end
+            end
+          end
+        end
+      end
+      if (generation_i != generation_q) begin
+        for (int unsigned b = 0; b < BANKS; b++) begin
+          for (int unsigned r = 0; r < ROWS; r++) begin
+            for (int unsigned s = 0; s < 2; s++) begin
+              if (slot_valid_q[b][r][s][generation_i] && (32'(slot_tuple_q[b][r][s]) < TUPLES)) begin
+                for (int unsigned p = 0; p < 3; p++) begin
+                  if (!bloom_q[slot_tuple_q[b][r][s]][slot_index_q[b][r][s].word]
+                               [slot_index_q[b][r][s].position[p]]) begin
+                    flip_hit_q <= 1'b1;
+                  end
+                end
+              end
+            end
+          end
+        end
       end
     end
   end
@@ -147,6 +228,12 @@ module cza_properties_sva
   // no Bloom negative for a live matching entry
   bloom_no_false_negative_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
     bloom_valid_i |-> (bloom_missed == '0));
+
+  bloom_clear_keeps_live_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !clear_hit_q);
+
+  bloom_set_at_flip_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !flip_hit_q);
 
   // one result per key, in order; a key leaves its reorder entry for the tournament before it
   // is emitted, so the tournament and output buffer add at most sixteen keys

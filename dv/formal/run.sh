@@ -4,16 +4,18 @@ set -euo pipefail
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../.." && pwd)
 out=$root/build/formal
 limit=${FORMAL_TIMEOUT:-3600}
-tasks=${FORMAL_TASKS:-generation bloom bloom_cover order latency}
+tasks=${FORMAL_TASKS:-bloom bloom_cover latency generation order}
+jobs=${FORMAL_JOBS:-$(nproc)}
 export TMPDIR=/tmp
 
 mkdir -p "$out"
 cd "$root"
 
-# sources of the build plus the harness, with absolute paths for the sby work folders
+# sources of the build plus the harnesses, with absolute paths for the sby work folders
 {
   grep -v '^\s*$' rtl/cza_acl.f
   echo dv/formal/cza_formal_harness.sv
+  echo dv/formal/cza_bloom_harness.sv
 } | sed "s|^|$root/|" >"$out/files.f"
 
 declare -A title=(
@@ -24,15 +26,21 @@ declare -A title=(
   [latency]="latency_bound_64"
 )
 
-# every task runs in the background under its own time limit
-declare -A started
+# the longest tasks start first, at most one per core at a time
+run_task() {
+  local task=$1 started
+  started=$(date +%s)
+  rm -f "$out/$task.seconds"
+  timeout -k 30 "$limit" sby -f -d "$out/$task" dv/formal/cza_formal.sby "$task" \
+    >"$out/$task.log" 2>&1 || true
+  echo $(($(date +%s) - started)) >"$out/$task.seconds"
+}
+
 for task in $tasks; do
-  started[$task]=$(date +%s)
-  (
-    timeout -k 30 "$limit" sby -f -d "$out/$task" dv/formal/cza_formal.sby "$task" \
-      >"$out/$task.log" 2>&1 || true
-    echo $(($(date +%s) - ${started[$task]})) >"$out/$task.seconds"
-  ) &
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n || true
+  done
+  run_task "$task" &
 done
 wait
 
@@ -43,38 +51,43 @@ for task in $tasks; do
   work=$out/$task
   seconds=$(cat "$out/$task.seconds" 2>/dev/null || echo "?")
 
+  # only a PASS in the status file counts; a missing file is a time-out or a crash
   status=UNDECIDED
   if [ -f "$work/status" ]; then
     case $(awk '{print $1; exit}' "$work/status") in
       PASS) status=PASS ;;
       FAIL) status=FAIL ;;
-      ERROR) status=FAIL ;;
+      ERROR) status=ERROR ;;
       *) status=UNDECIDED ;;
     esac
+  elif [ "$seconds" != "?" ] && [ "$seconds" -ge "$limit" ]; then
+    status=TIMEOUT
   fi
 
   engine=unknown
-  depth=unknown
+  mode=unknown
+  bound=unknown
   if [ -f "$work/config.sby" ]; then
     engine=$(awk '/^\[engines\]/ {on = 1; next} /^\[/ {on = 0} on && NF {print; exit}' \
       "$work/config.sby")
     mode=$(awk '$1 == "mode" {print $2; exit}' "$work/config.sby")
-    if [ "$mode" = prove ] && [ "$engine" = "abc pdr" ]; then
-      depth=unbounded
-    else
-      depth="depth $(awk '$1 == "depth" {print $2; exit}' "$work/config.sby")"
-    fi
+    depth=$(awk '$1 == "depth" {print $2; exit}' "$work/config.sby")
+    case $mode in
+      prove) bound=induction ;;
+      cover) bound="depth ${depth:-20}" ;;
+      *) bound="depth ${depth:-20}" ;;
+    esac
   fi
 
-  line=$(printf '%-26s %-9s %-18s %-12s %ss' "${title[$task]:-$task}" "$status" "$engine" \
-    "$depth" "$seconds")
-  if [ "$status" = FAIL ]; then
-    trace=$(find "$work" -name 'trace*.vcd' | head -n 1)
+  line=$(printf '%-26s %-9s %-18s %-6s %-10s %ss' "${title[$task]:-$task}" "$status" \
+    "$engine" "$mode" "$bound" "$seconds")
+  if [ "$status" != PASS ]; then
+    trace=$(find "$work" -name 'trace*.vcd' 2>/dev/null | head -n 1)
     line="$line ${trace:-see $out/$task.log}"
   fi
   report+=("$line")
   [ "$status" = PASS ] || failed=1
 done
 
-printf '%s\n' "${report[@]}"
+printf '%s\n' "${report[@]}" | tee "$out/summary.txt"
 exit "$failed"
