@@ -15,9 +15,11 @@ module cza_bloom_harness
   input  logic [BANK_W-1:0]      watch_bank_i,
   input  logic [ROW_W-1:0]       watch_row_i,
   input  logic                   watch_slot_i,
-  input  logic [1:0][BANK_W-1:0] witness_bank_i,
-  input  logic [1:0][ROW_W-1:0]  witness_row_i,
-  input  logic [1:0]             witness_slot_i
+  input  logic [1:0]             start_valid_i [CFG.banks][CFG.rows][2],
+  input  cza_slot_t              start_data_i [CFG.banks][CFG.rows][2],
+  input  logic [BLOOM_BITS-1:0]  start_bloom_i [CFG.tuples][CFG.bloom_words],
+  input  logic [BLOOM_BITS*COUNTER_W-1:0] start_counter_i [CFG.tuples][CFG.bloom_words],
+  input  logic [HASH_A_W-1:0]    start_hash_i [CFG.banks][CFG.rows][2]
 );
 
   localparam int unsigned TUPLES = CFG.tuples;
@@ -25,8 +27,11 @@ module cza_bloom_harness
   localparam int unsigned ROWS = CFG.rows;
   localparam int unsigned CAM = CFG.cam_entries;
   localparam int unsigned WORDS = CFG.bloom_words;
-  localparam int unsigned WITNESSES = 2;
+  localparam int unsigned SLOTS = BANKS * ROWS * 2;
+  localparam int unsigned SLOT_COUNT_W = $clog2(SLOTS + 1);
+  localparam int unsigned HISTORY = 4;
   localparam int unsigned LOOKUP_STAGES = 5;
+  localparam int unsigned LOOKUP_HASH = 3;
   localparam int unsigned POOL_W = 8;
 
   // the engine's own reset, taken for one cycle at the start
@@ -167,6 +172,16 @@ module cza_bloom_harness
     .write_i(bloom_write)
   );
 
+  // the tuple masks that each key was masked with, to the hash and Bloom outputs
+  cza_tuple_cfg_t [LOOKUP_STAGES-1:0][TUPLES-1:0] mask_cfg_q;
+
+  always_ff @(posedge clk_i) begin
+    mask_cfg_q[0] <= tuple_cfg;
+    for (int unsigned i = 1; i < LOOKUP_STAGES; i++) begin
+      mask_cfg_q[i] <= mask_cfg_q[i-1];
+    end
+  end
+
   // Keys past the Bloom filter wait in a pool per generation until emitted. Emission is free
   // otherwise, which covers every order and delay of the dispatcher, banks and reorder.
   logic [1:0][POOL_W-1:0] pool_q;
@@ -284,170 +299,264 @@ module cza_bloom_harness
     end
   end
 
-  // hash a as a parity per bit, which the solver takes far better than the shift-and-xor loop
-  typedef logic [HASH_A_W-1:0][KEY_W-1:0] columns_t;
+  // The start state is copied into inputs held constant, so the invariant below is worked out
+  // once for the whole trace instead of once per cycle.
+  logic [1:0] start_valid_q [BANKS][ROWS][2];
+  cza_slot_t start_data_q [BANKS][ROWS][2];
+  logic [BLOOM_BITS-1:0] start_bloom_q [TUPLES][WORDS];
+  logic [BLOOM_BITS*COUNTER_W-1:0] start_counter_q [TUPLES][WORDS];
 
-  function automatic columns_t hash_a_columns();
-    columns_t columns;
-    for (int unsigned i = 0; i < KEY_W; i++) begin
-      for (int unsigned b = 0; b < HASH_A_W; b++) begin
-        columns[b][i] = H3_MATRIX[i][b];
+  always_ff @(posedge clk_i) begin
+    start_valid_q <= start_valid_i;
+    start_data_q <= start_data_i;
+    start_bloom_q <= start_bloom_i;
+    start_counter_q <= start_counter_i;
+  end
+
+  always_comb begin
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      for (int unsigned r = 0; r < ROWS; r++) begin
+        for (int unsigned s = 0; s < 2; s++) begin
+          if (started_q) begin
+            assume (start_valid_i[b][r][s] == start_valid_q[b][r][s]);
+            assume (start_data_i[b][r][s] == start_data_q[b][r][s]);
+          end else begin
+            assume (start_valid_i[b][r][s] == slot_valid[b][r][s]);
+            assume (start_data_i[b][r][s] == slot_data[b][r][s]);
+          end
+        end
       end
     end
-    return columns;
-  endfunction
-
-  localparam columns_t COLUMNS = hash_a_columns();
-
-  function automatic logic [HASH_A_W-1:0] hash_a(input cza_key_t key,
-                                                 input logic [TUPLE_W-1:0] tuple);
-    logic [HASH_A_W-1:0] value;
-    for (int unsigned b = 0; b < HASH_A_W; b++) begin
-      value[b] = ^(key & COLUMNS[b]);
+    for (int unsigned t = 0; t < TUPLES; t++) begin
+      for (int unsigned w = 0; w < WORDS; w++) begin
+        if (started_q) begin
+          assume (start_bloom_i[t][w] == start_bloom_q[t][w]);
+          assume (start_counter_i[t][w] == start_counter_q[t][w]);
+        end else begin
+          assume (start_bloom_i[t][w] == bloom_word[t][w]);
+          assume (start_counter_i[t][w] == counter_word[t][w]);
+        end
+      end
     end
-    return value ^ H3_CONSTANTS[tuple][HASH_A_W-1:0];
+  end
+
+  // The hash units of the lookup and of the command processor are cut, and the hash becomes
+  // an arbitrary function: two applications to one masked key and tuple agree whenever the
+  // property can depend on it. That covers H3, and it spares the solver from proving two
+  // xor networks equal. Hash a of every stored key at the start is a free constant, equal
+  // for equal keys.
+  logic [HASH_A_W-1:0] start_hash_q [BANKS][ROWS][2];
+
+  always_ff @(posedge clk_i) begin
+    start_hash_q <= start_hash_i;
+  end
+
+  function automatic logic same_rule(input cza_key_t key_a, input logic [TUPLE_W-1:0] tuple_a,
+                                     input cza_key_t key_b, input logic [TUPLE_W-1:0] tuple_b);
+    return (key_a == key_b) && (tuple_a == tuple_b);
   endfunction
 
-  // the watched slot and two witness slots, held from the start
+  always_comb begin
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      for (int unsigned r = 0; r < ROWS; r++) begin
+        for (int unsigned s = 0; s < 2; s++) begin
+          if (started_q) begin
+            assume (start_hash_i[b][r][s] == start_hash_q[b][r][s]);
+          end
+          for (int unsigned b2 = 0; b2 < BANKS; b2++) begin
+            for (int unsigned r2 = 0; r2 < ROWS; r2++) begin
+              for (int unsigned s2 = 0; s2 < 2; s2++) begin
+                if (same_rule(start_data_i[b][r][s].key, start_data_i[b][r][s].tuple,
+                              start_data_i[b2][r2][s2].key, start_data_i[b2][r2][s2].tuple)) begin
+                  assume (start_hash_i[b][r][s] == start_hash_i[b2][r2][s2]);
+                end
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  cza_bloom_index_t start_index [BANKS][ROWS][2];
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_start_bank
+    for (genvar r = 0; r < ROWS; r++) begin : g_start_row
+      for (genvar s = 0; s < 2; s++) begin : g_start_slot
+        assign start_index[b][r][s] = cza_bloom_index(start_hash_i[b][r][s], WORDS);
+      end
+    end
+  end
+
+  // the processor's hash applications, the last few distinct ones kept
+  cza_key_t command_key;
+  logic [TUPLE_W-1:0] command_tuple;
+  logic [HASH_W-1:0] command_hash;
+  cza_key_t [HISTORY-1:0] history_key_q;
+  logic [HISTORY-1:0][TUPLE_W-1:0] history_tuple_q;
+  logic [HISTORY-1:0][HASH_W-1:0] history_hash_q;
+  logic [HISTORY-1:0] history_valid_q;
+  logic history_push;
+
+  assign command_key = u_update_engine.u_processor.masked_key;
+  assign command_tuple = u_update_engine.u_processor.hash_tuple;
+  assign command_hash = u_update_engine.u_processor.hash;
+  assign history_push = !history_valid_q[0]
+                        || !same_rule(command_key, command_tuple, history_key_q[0], history_tuple_q[0]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      history_valid_q <= '0;
+    end else if (history_push) begin
+      history_valid_q <= {history_valid_q[HISTORY-2:0], 1'b1};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (history_push) begin
+      history_key_q <= {history_key_q[HISTORY-2:0], command_key};
+      history_tuple_q <= {history_tuple_q[HISTORY-2:0], command_tuple};
+      history_hash_q <= {history_hash_q[HISTORY-2:0], command_hash};
+    end
+  end
+
+  // The processor reads its hash only after the key and tuple have been held for the unit's
+  // two stages, so tying the output to the present input matches the unit at that read.
+  function automatic logic agrees(input cza_key_t key, input logic [TUPLE_W-1:0] tuple,
+                                  input logic [HASH_W-1:0] value, input logic check_b);
+    logic result;
+    result = 1'b1;
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      for (int unsigned r = 0; r < ROWS; r++) begin
+        for (int unsigned s = 0; s < 2; s++) begin
+          if (same_rule(key, tuple, start_data_i[b][r][s].key, start_data_i[b][r][s].tuple)
+              && (value[HASH_A_W-1:0] != start_hash_i[b][r][s])) begin
+            result = 1'b0;
+          end
+        end
+      end
+    end
+    for (int unsigned m = 0; m < HISTORY; m++) begin
+      if (history_valid_q[m] && same_rule(key, tuple, history_key_q[m], history_tuple_q[m])
+          && ((value[HASH_A_W-1:0] != history_hash_q[m][HASH_A_W-1:0])
+              || (check_b && (value != history_hash_q[m])))) begin
+        result = 1'b0;
+      end
+    end
+    return result;
+  endfunction
+
+  always_comb begin
+    assume (agrees(command_key, command_tuple, command_hash, 1'b1));
+  end
+
+  // each lookup hash, against the masks the key was masked with
+  always_comb begin
+    if (started_q && rst_ni && hash_valid) begin
+      for (int unsigned t = 0; t < TUPLES; t++) begin
+        assume (agrees(cza_mask_key(hash_tag.key, mask_cfg_q[LOOKUP_HASH-1][t]), TUPLE_W'(t),
+                       hash[t], 1'b0));
+      end
+    end
+  end
+
+  // the watched slot, held from the start
   logic [BANK_W-1:0] watch_bank_q;
   logic [ROW_W-1:0] watch_row_q;
   logic watch_slot_q;
-  logic [1:0][BANK_W-1:0] witness_bank_q;
-  logic [1:0][ROW_W-1:0] witness_row_q;
-  logic [1:0] witness_slot_q;
 
   always_ff @(posedge clk_i) begin
     watch_bank_q <= watch_bank_i;
     watch_row_q <= watch_row_i;
     watch_slot_q <= watch_slot_i;
-    witness_bank_q <= witness_bank_i;
-    witness_row_q <= witness_row_i;
-    witness_slot_q <= witness_slot_i;
   end
 
   always_comb begin
     assume (32'(watch_bank_i) < BANKS);
     assume (32'(watch_row_i) < ROWS);
-    for (int unsigned k = 0; k < WITNESSES; k++) begin
-      assume (32'(witness_bank_i[k]) < BANKS);
-      assume (32'(witness_row_i[k]) < ROWS);
-      assume ({witness_bank_i[k], witness_row_i[k], witness_slot_i[k]}
-              != {watch_bank_i, watch_row_i, watch_slot_i});
-    end
-    assume ({witness_bank_i[0], witness_row_i[0], witness_slot_i[0]}
-            != {witness_bank_i[1], witness_row_i[1], witness_slot_i[1]});
     if (started_q) begin
       assume (watch_bank_i == watch_bank_q);
       assume (watch_row_i == watch_row_q);
       assume (watch_slot_i == watch_slot_q);
-      assume (witness_bank_i == witness_bank_q);
-      assume (witness_row_i == witness_row_q);
-      assume (witness_slot_i == witness_slot_q);
     end
   end
-
-  function automatic logic [1:0] valid_at(input logic [BANK_W-1:0] bank,
-                                          input logic [ROW_W-1:0] row, input logic slot);
-    logic [1:0] valid;
-    valid = '0;
-    for (int unsigned b = 0; b < BANKS; b++) begin
-      for (int unsigned r = 0; r < ROWS; r++) begin
-        for (int unsigned s = 0; s < 2; s++) begin
-          if ((32'(bank) == b) && (32'(row) == r) && (32'(slot) == s)) begin
-            valid = slot_valid[b][r][s];
-          end
-        end
-      end
-    end
-    return valid;
-  endfunction
-
-  function automatic cza_slot_t data_at(input logic [BANK_W-1:0] bank,
-                                        input logic [ROW_W-1:0] row, input logic slot);
-    cza_slot_t data;
-    data = '0;
-    for (int unsigned b = 0; b < BANKS; b++) begin
-      for (int unsigned r = 0; r < ROWS; r++) begin
-        for (int unsigned s = 0; s < 2; s++) begin
-          if ((32'(bank) == b) && (32'(row) == r) && (32'(slot) == s)) begin
-            data = slot_data[b][r][s];
-          end
-        end
-      end
-    end
-    return data;
-  endfunction
 
   logic [1:0] watch_valid;
   cza_slot_t watch_data;
+  logic [1:0] watch_start_valid;
+  cza_slot_t watch_start_data;
   cza_bloom_index_t watch_index;
   logic watch_tuple_ok;
-  logic [WITNESSES-1:0][1:0] witness_valid;
-  cza_slot_t [WITNESSES-1:0] witness_data;
-  cza_bloom_index_t [WITNESSES-1:0] witness_index;
 
-  assign watch_valid = valid_at(watch_bank_i, watch_row_i, watch_slot_i);
-  assign watch_data = data_at(watch_bank_i, watch_row_i, watch_slot_i);
-  assign watch_index = cza_bloom_index(hash_a(watch_data.key, watch_data.tuple), WORDS);
-  assign watch_tuple_ok = 32'(watch_data.tuple) < TUPLES;
-
-  for (genvar k = 0; k < WITNESSES; k++) begin : g_witness
-    assign witness_valid[k] = valid_at(witness_bank_i[k], witness_row_i[k], witness_slot_i[k]);
-    assign witness_data[k] = data_at(witness_bank_i[k], witness_row_i[k], witness_slot_i[k]);
-    assign witness_index[k] = cza_bloom_index(hash_a(witness_data[k].key, witness_data[k].tuple),
-                                              WORDS);
+  always_comb begin
+    watch_valid = '0;
+    watch_data = '0;
+    watch_start_valid = '0;
+    watch_start_data = '0;
+    watch_index = '0;
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      for (int unsigned r = 0; r < ROWS; r++) begin
+        for (int unsigned s = 0; s < 2; s++) begin
+          if ((32'(watch_bank_i) == b) && (32'(watch_row_i) == r) && (32'(watch_slot_i) == s)) begin
+            watch_valid = slot_valid[b][r][s];
+            watch_data = slot_data[b][r][s];
+            watch_start_valid = start_valid_i[b][r][s];
+            watch_start_data = start_data_i[b][r][s];
+            watch_index = start_index[b][r][s];
+          end
+        end
+      end
+    end
   end
 
-  // the watched slot's Bloom bits and counters, and the witnesses that name each bit
-  logic [2:0][1:0] naming;
+  assign watch_tuple_ok = 32'(watch_data.tuple) < TUPLES;
+
+  // the watched slot's Bloom bits and counters at the start, and the live slots of its tuple
+  // that name each bit
+  logic [2:0][SLOT_COUNT_W-1:0] naming;
   logic [2:0][COUNTER_W-1:0] watch_counter;
   logic [2:0] watch_bit;
 
   always_comb begin
     for (int unsigned p = 0; p < 3; p++) begin
       naming[p] = '0;
-      for (int unsigned k = 0; k < WITNESSES; k++) begin
-        if ((witness_valid[k] != '0) && (witness_data[k].tuple == watch_data.tuple)
-            && (witness_index[k].word == watch_index.word)
-            && ((witness_index[k].position[0] == watch_index.position[p])
-                || (witness_index[k].position[1] == watch_index.position[p])
-                || (witness_index[k].position[2] == watch_index.position[p]))) begin
-          naming[p] = naming[p] + 1'b1;
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        for (int unsigned r = 0; r < ROWS; r++) begin
+          for (int unsigned s = 0; s < 2; s++) begin
+            if ((start_valid_i[b][r][s] != '0)
+                && (start_data_i[b][r][s].tuple == watch_start_data.tuple)
+                && (start_index[b][r][s].word == watch_index.word)
+                && ((start_index[b][r][s].position[0] == watch_index.position[p])
+                    || (start_index[b][r][s].position[1] == watch_index.position[p])
+                    || (start_index[b][r][s].position[2] == watch_index.position[p]))) begin
+              naming[p] = naming[p] + 1'b1;
+            end
+          end
         end
       end
       watch_counter[p] = '0;
       watch_bit[p] = 1'b0;
       for (int unsigned t = 0; t < TUPLES; t++) begin
         for (int unsigned w = 0; w < WORDS; w++) begin
-          if ((32'(watch_data.tuple) == t) && (32'(watch_index.word) == w)) begin
-            watch_counter[p] = counter_word[t][w][COUNTER_W*watch_index.position[p]+:COUNTER_W];
-            watch_bit[p] = bloom_word[t][w][watch_index.position[p]];
+          if ((32'(watch_start_data.tuple) == t) && (32'(watch_index.word) == w)) begin
+            watch_counter[p] = start_counter_i[t][w][COUNTER_W*watch_index.position[p]+:COUNTER_W];
+            watch_bit[p] = start_bloom_i[t][w][watch_index.position[p]];
           end
         end
       end
     end
   end
 
-  // The start is a quiet engine over a table that meets the invariant at the watched slot:
+  // The start is a quiet engine over any table that meets the invariant at the watched slot:
   // each of its Bloom bits is set, and each counter is saturated or at least the number of
-  // live slots of the tuple that name that bit. Only the watched slot and the two witness
-  // slots are counted, so these starts include every table that meets the invariant.
+  // live slots of the tuple that name that bit. Counters and bits of other words are free.
   always_comb begin
-    if (!started_q && (watch_valid != '0) && watch_tuple_ok) begin
+    if (!started_q && (watch_start_valid != '0)
+        && (32'(watch_start_data.tuple) < TUPLES)) begin
       for (int unsigned p = 0; p < 3; p++) begin
         assume (watch_bit[p]);
-        assume ((watch_counter[p] == '1) || (watch_counter[p] > COUNTER_W'(naming[p])));
+        assume ((watch_counter[p] == '1) || (SLOT_COUNT_W'(watch_counter[p]) >= naming[p]));
       end
-    end
-  end
-
-  // the tuple masks that each key was masked with, to the Bloom output
-  cza_tuple_cfg_t [LOOKUP_STAGES-1:0][TUPLES-1:0] mask_cfg_q;
-
-  always_ff @(posedge clk_i) begin
-    mask_cfg_q[0] <= tuple_cfg;
-    for (int unsigned i = 1; i < LOOKUP_STAGES; i++) begin
-      mask_cfg_q[i] <= mask_cfg_q[i-1];
     end
   end
 
