@@ -6,7 +6,6 @@ module cza_bloom_harness
   input  logic                   clk_i,
   input  logic                   rst_ni,
   input  logic                   key_valid_i,
-  input  cza_key_t               key_i,
   input  logic                   emit_i,
   input  logic                   emit_generation_i,
   input  logic [CFG.banks-1:0]   issue_i,
@@ -15,6 +14,7 @@ module cza_bloom_harness
   input  logic [BANK_W-1:0]      watch_bank_i,
   input  logic [ROW_W-1:0]       watch_row_i,
   input  logic                   watch_slot_i,
+  input  logic [HASH_A_W-1:0]    watch_hash_i,
   input  logic [1:0]             start_valid_i [CFG.banks][CFG.rows][2],
   input  cza_slot_t              start_data_i [CFG.banks][CFG.rows][2],
   input  logic [BLOOM_BITS-1:0]  start_bloom_i [CFG.tuples][CFG.bloom_words],
@@ -30,8 +30,6 @@ module cza_bloom_harness
   localparam int unsigned SLOTS = BANKS * ROWS * 2;
   localparam int unsigned SLOT_COUNT_W = $clog2(SLOTS + 1);
   localparam int unsigned HISTORY = 4;
-  localparam int unsigned LOOKUP_STAGES = 5;
-  localparam int unsigned LOOKUP_HASH = 3;
   localparam int unsigned POOL_W = 8;
 
   // the engine's own reset, taken for one cycle at the start
@@ -112,80 +110,12 @@ module cza_bloom_harness
     assume (!u_update_engine.init_default_valid);
   end
 
-  // lookup front: accept register, mask-and-hash and the Bloom filter. Keys are accepted
-  // whenever offered, because credits and reorder entries only stop keys.
-  logic accept_valid;
-  cza_key_tag_t accept_tag;
-  logic hash_valid;
-  cza_key_tag_t hash_tag;
-  logic [TUPLES-1:0][HASH_W-1:0] hash;
-  logic bloom_valid;
-  cza_key_tag_t bloom_tag;
-  logic [TUPLES-1:0] positive;
-  cza_bucket_pair_t [TUPLES-1:0] buckets;
-
-  assign key_accept = key_valid_i && !init_busy;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      accept_valid <= 1'b0;
-    end else begin
-      accept_valid <= key_accept;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (key_accept) begin
-      accept_tag.seq <= '0;
-      accept_tag.generation <= generation;
-      accept_tag.key <= key_i;
-    end
-  end
-
-  cza_mask_hash #(
-    .CFG(CFG)
-  ) u_mask_hash (
-    .clk_i(clk_i),
-    .rst_ni(rst_ni),
-    .in_valid_i(accept_valid),
-    .in_tag_i(accept_tag),
-    .tuple_cfg_i(tuple_cfg),
-    .out_valid_o(hash_valid),
-    .out_tag_o(hash_tag),
-    .out_hash_o(hash)
-  );
-
-  cza_bloom_filter #(
-    .CFG(CFG)
-  ) u_bloom_filter (
-    .clk_i(clk_i),
-    .rst_ni(rst_ni),
-    .in_valid_i(hash_valid),
-    .in_tag_i(hash_tag),
-    .in_hash_i(hash),
-    .out_valid_o(bloom_valid),
-    .out_tag_o(bloom_tag),
-    .out_positive_o(positive),
-    .out_buckets_o(buckets),
-    .write_valid_i(bloom_write_valid),
-    .write_all_i(bloom_write_all),
-    .write_i(bloom_write)
-  );
-
-  // the tuple masks that each key was masked with, to the hash and Bloom outputs
-  cza_tuple_cfg_t [LOOKUP_STAGES-1:0][TUPLES-1:0] mask_cfg_q;
-
-  always_ff @(posedge clk_i) begin
-    mask_cfg_q[0] <= tuple_cfg;
-    for (int unsigned i = 1; i < LOOKUP_STAGES; i++) begin
-      mask_cfg_q[i] <= mask_cfg_q[i-1];
-    end
-  end
-
-  // Keys past the Bloom filter wait in a pool per generation until emitted. Emission is free
-  // otherwise, which covers every order and delay of the dispatcher, banks and reorder.
+  // Keys are accepted whenever offered, because credits and reorder entries only stop keys,
+  // and each is stamped with the active generation. A key can be emitted at any time after its
+  // acceptance, which covers every delay of the lookup pipeline.
   logic [1:0][POOL_W-1:0] pool_q;
 
+  assign key_accept = key_valid_i && !init_busy;
   assign emit = emit_i;
 
   always_comb begin
@@ -199,11 +129,36 @@ module cza_bloom_harness
       pool_q <= '0;
     end else begin
       for (int g = 0; g < 2; g++) begin
-        pool_q[g] <= pool_q[g] + POOL_W'(bloom_valid && (bloom_tag.generation == 1'(g)))
+        pool_q[g] <= pool_q[g] + POOL_W'(key_accept && (generation == 1'(g)))
                      - POOL_W'(emit_i && (emit_generation_i == 1'(g)));
       end
     end
   end
+
+  // The Bloom arrays take the engine's writes and no lookups. A lookup reads its word at least
+  // one cycle after its acceptance, so bits that stay set while its generation is active or
+  // has keys in flight are seen by every key of that generation.
+  logic bloom_valid;
+  cza_key_tag_t bloom_tag;
+  logic [TUPLES-1:0] positive;
+  cza_bucket_pair_t [TUPLES-1:0] buckets;
+
+  cza_bloom_filter #(
+    .CFG(CFG)
+  ) u_bloom_filter (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .in_valid_i(1'b0),
+    .in_tag_i('0),
+    .in_hash_i('0),
+    .out_valid_o(bloom_valid),
+    .out_tag_o(bloom_tag),
+    .out_positive_o(positive),
+    .out_buckets_o(buckets),
+    .write_valid_i(bloom_write_valid),
+    .write_all_i(bloom_write_all),
+    .write_i(bloom_write)
+  );
 
   // Update slot of each bank, as in the dispatcher but issued at any free time, which covers
   // every window and probe load.
@@ -340,11 +295,10 @@ module cza_bloom_harness
     end
   end
 
-  // The hash units of the lookup and of the command processor are cut, and the hash becomes
-  // an arbitrary function: two applications to one masked key and tuple agree whenever the
-  // property can depend on it. That covers H3, and it spares the solver from proving two
-  // xor networks equal. Hash a of every stored key at the start is a free constant, equal
-  // for equal keys.
+  // The command processor's hash unit is cut, and the hash becomes an arbitrary function:
+  // two applications to one masked key and tuple agree whenever the property can depend on
+  // it. That covers H3, and it spares the solver from proving two xor networks equal. Hash a
+  // of every stored key at the start is a free constant, equal for equal keys.
   logic [HASH_A_W-1:0] start_hash_q [BANKS][ROWS][2];
 
   always_ff @(posedge clk_i) begin
@@ -366,8 +320,9 @@ module cza_bloom_harness
           for (int unsigned b2 = 0; b2 < BANKS; b2++) begin
             for (int unsigned r2 = 0; r2 < ROWS; r2++) begin
               for (int unsigned s2 = 0; s2 < 2; s2++) begin
-                if (same_rule(start_data_i[b][r][s].key, start_data_i[b][r][s].tuple,
-                              start_data_i[b2][r2][s2].key, start_data_i[b2][r2][s2].tuple)) begin
+                if (!started_q && ((b2 * ROWS + r2) * 2 + s2 > (b * ROWS + r) * 2 + s)
+                    && same_rule(start_data_i[b][r][s].key, start_data_i[b][r][s].tuple,
+                                 start_data_i[b2][r2][s2].key, start_data_i[b2][r2][s2].tuple)) begin
                   assume (start_hash_i[b][r][s] == start_hash_i[b2][r2][s2]);
                 end
               end
@@ -448,16 +403,6 @@ module cza_bloom_harness
 
   always_comb begin
     assume (agrees(command_key, command_tuple, command_hash, 1'b1));
-  end
-
-  // each lookup hash, against the masks the key was masked with
-  always_comb begin
-    if (started_q && rst_ni && hash_valid) begin
-      for (int unsigned t = 0; t < TUPLES; t++) begin
-        assume (agrees(cza_mask_key(hash_tag.key, mask_cfg_q[LOOKUP_HASH-1][t]), TUPLE_W'(t),
-                       hash[t], 1'b0));
-      end
-    end
   end
 
   // the watched slot, held from the start
@@ -560,11 +505,36 @@ module cza_bloom_harness
     end
   end
 
+  // hash a of the watched slot's present contents, from the same function
+  always_comb begin
+    assume (agrees(watch_data.key, watch_data.tuple, HASH_W'(watch_hash_i), 1'b0));
+  end
+
+  // the watched slot's Bloom bits now, and the generations that lookups can still use
+  cza_bloom_index_t watch_now_index;
+  logic [2:0] watch_now_bit;
+  logic [1:0] watch_needed;
   logic check;
 
-  assign check = bloom_valid && watch_valid[bloom_tag.generation] && watch_tuple_ok
-                 && (watch_data.key
-                     == cza_mask_key(bloom_tag.key, mask_cfg_q[LOOKUP_STAGES-1][watch_data.tuple]));
+  assign watch_now_index = cza_bloom_index(watch_hash_i, WORDS);
+
+  always_comb begin
+    watch_now_bit = '0;
+    for (int unsigned p = 0; p < 3; p++) begin
+      for (int unsigned t = 0; t < TUPLES; t++) begin
+        for (int unsigned w = 0; w < WORDS; w++) begin
+          if ((32'(watch_data.tuple) == t) && (32'(watch_now_index.word) == w)) begin
+            watch_now_bit[p] = bloom_word[t][w][watch_now_index.position[p]];
+          end
+        end
+      end
+    end
+    for (int g = 0; g < 2; g++) begin
+      watch_needed[g] = (generation == 1'(g)) || (pool_q[g] != '0);
+    end
+  end
+
+  assign check = ((watch_valid & watch_needed) != '0) && watch_tuple_ok;
 
   // a Bloom bit has been cleared since the start
   logic cleared_q;
@@ -581,11 +551,11 @@ module cza_bloom_harness
     if (started_q && rst_ni) begin
 `ifdef CZA_PROVE_BLOOM
       if (check) begin
-        assert (positive[watch_data.tuple]);
+        assert (watch_now_bit == '1);
       end
 `endif
 `ifdef CZA_COVER_BLOOM
-      cover (check);
+      cover (check && (pool_q != '0));
       cover (check && cleared_q);
 `endif
     end
