@@ -11,14 +11,9 @@ module cza_bloom_harness
   input  logic [CFG.banks-1:0]   issue_i,
   input  logic [CFG.cam_entries-1:0][1:0] cam_entry_valid_i,
   input  cza_cam_entry_t         cam_read_entry_i,
-  input  logic [BANK_W-1:0]      watch_bank_i,
-  input  logic [ROW_W-1:0]       watch_row_i,
-  input  logic                   watch_slot_i,
-  input  logic [HASH_A_W-1:0]    watch_hash_i,
+  input  logic [CFG.banks*2-1:0][HASH_A_W-1:0] watch_hash_i,
   input  logic [1:0]             start_valid_i [CFG.banks][CFG.rows][2],
   input  cza_slot_t              start_data_i [CFG.banks][CFG.rows][2],
-  input  logic [BLOOM_BITS-1:0]  start_bloom_i [CFG.tuples][CFG.bloom_words],
-  input  logic [BLOOM_BITS*COUNTER_W-1:0] start_counter_i [CFG.tuples][CFG.bloom_words],
   input  logic [HASH_A_W-1:0]    start_hash_i [CFG.banks][CFG.rows][2]
 );
 
@@ -254,18 +249,14 @@ module cza_bloom_harness
     end
   end
 
-  // The start state is copied into inputs held constant, so the invariant below is worked out
+  // The start table is copied into inputs held constant, so the invariant below is worked out
   // once for the whole trace instead of once per cycle.
   logic [1:0] start_valid_q [BANKS][ROWS][2];
   cza_slot_t start_data_q [BANKS][ROWS][2];
-  logic [BLOOM_BITS-1:0] start_bloom_q [TUPLES][WORDS];
-  logic [BLOOM_BITS*COUNTER_W-1:0] start_counter_q [TUPLES][WORDS];
 
   always_ff @(posedge clk_i) begin
     start_valid_q <= start_valid_i;
     start_data_q <= start_data_i;
-    start_bloom_q <= start_bloom_i;
-    start_counter_q <= start_counter_i;
   end
 
   always_comb begin
@@ -279,17 +270,6 @@ module cza_bloom_harness
             assume (start_valid_i[b][r][s] == slot_valid[b][r][s]);
             assume (start_data_i[b][r][s] == slot_data[b][r][s]);
           end
-        end
-      end
-    end
-    for (int unsigned t = 0; t < TUPLES; t++) begin
-      for (int unsigned w = 0; w < WORDS; w++) begin
-        if (started_q) begin
-          assume (start_bloom_i[t][w] == start_bloom_q[t][w]);
-          assume (start_counter_i[t][w] == start_counter_q[t][w]);
-        end else begin
-          assume (start_bloom_i[t][w] == bloom_word[t][w]);
-          assume (start_counter_i[t][w] == counter_word[t][w]);
         end
       end
     end
@@ -405,136 +385,90 @@ module cza_bloom_harness
     assume (agrees(command_key, command_tuple, command_hash, 1'b1));
   end
 
-  // the watched slot, held from the start
-  logic [BANK_W-1:0] watch_bank_q;
-  logic [ROW_W-1:0] watch_row_q;
-  logic watch_slot_q;
+  // Row 0 of every bank and slot is watched. Rows are picked only by the hash, which is free
+  // here, so row 0 stands for every row, while banks and slots differ in placement order.
+  localparam int unsigned WATCHED = BANKS * 2;
 
-  always_ff @(posedge clk_i) begin
-    watch_bank_q <= watch_bank_i;
-    watch_row_q <= watch_row_i;
-    watch_slot_q <= watch_slot_i;
-  end
+  logic [WATCHED-1:0] watch_ok;
+  logic [WATCHED-1:0] watch_reached;
 
-  always_comb begin
-    assume (32'(watch_bank_i) < BANKS);
-    assume (32'(watch_row_i) < ROWS);
-    if (started_q) begin
-      assume (watch_bank_i == watch_bank_q);
-      assume (watch_row_i == watch_row_q);
-      assume (watch_slot_i == watch_slot_q);
+  for (genvar k = 0; k < WATCHED; k++) begin : g_watch
+    localparam int unsigned BANK = k / 2;
+    localparam int unsigned SLOT = k % 2;
+
+    logic [1:0] valid;
+    cza_slot_t data;
+    cza_bloom_index_t start_index_w;
+    cza_bloom_index_t now_index;
+    logic [2:0][SLOT_COUNT_W-1:0] naming;
+    logic [2:0][COUNTER_W-1:0] start_counter;
+    logic [2:0] start_bit;
+    logic [2:0] now_bit;
+    logic [1:0] needed;
+
+    assign valid = slot_valid[BANK][0][SLOT];
+    assign data = slot_data[BANK][0][SLOT];
+    assign start_index_w = start_index[BANK][0][SLOT];
+    assign now_index = cza_bloom_index(watch_hash_i[k], WORDS);
+
+    // hash a of the present contents, from the same function
+    always_comb begin
+      assume (agrees(data.key, data.tuple, HASH_W'(watch_hash_i[k]), 1'b0));
     end
-  end
 
-  logic [1:0] watch_valid;
-  cza_slot_t watch_data;
-  logic [1:0] watch_start_valid;
-  cza_slot_t watch_start_data;
-  cza_bloom_index_t watch_index;
-  logic watch_tuple_ok;
-
-  always_comb begin
-    watch_valid = '0;
-    watch_data = '0;
-    watch_start_valid = '0;
-    watch_start_data = '0;
-    watch_index = '0;
-    for (int unsigned b = 0; b < BANKS; b++) begin
-      for (int unsigned r = 0; r < ROWS; r++) begin
-        for (int unsigned s = 0; s < 2; s++) begin
-          if ((32'(watch_bank_i) == b) && (32'(watch_row_i) == r) && (32'(watch_slot_i) == s)) begin
-            watch_valid = slot_valid[b][r][s];
-            watch_data = slot_data[b][r][s];
-            watch_start_valid = start_valid_i[b][r][s];
-            watch_start_data = start_data_i[b][r][s];
-            watch_index = start_index[b][r][s];
+    // Bloom bits and counters at the start, and the live slots of the tuple that name each bit
+    always_comb begin
+      for (int unsigned p = 0; p < 3; p++) begin
+        naming[p] = '0;
+        for (int unsigned b = 0; b < BANKS; b++) begin
+          for (int unsigned r = 0; r < ROWS; r++) begin
+            for (int unsigned s = 0; s < 2; s++) begin
+              if ((start_valid_i[b][r][s] != '0)
+                  && (start_data_i[b][r][s].tuple == start_data_i[BANK][0][SLOT].tuple)
+                  && (start_index[b][r][s].word == start_index_w.word)
+                  && ((start_index[b][r][s].position[0] == start_index_w.position[p])
+                      || (start_index[b][r][s].position[1] == start_index_w.position[p])
+                      || (start_index[b][r][s].position[2] == start_index_w.position[p]))) begin
+                naming[p] = naming[p] + 1'b1;
+              end
+            end
           end
         end
-      end
-    end
-  end
-
-  assign watch_tuple_ok = 32'(watch_data.tuple) < TUPLES;
-
-  // the watched slot's Bloom bits and counters at the start, and the live slots of its tuple
-  // that name each bit
-  logic [2:0][SLOT_COUNT_W-1:0] naming;
-  logic [2:0][COUNTER_W-1:0] watch_counter;
-  logic [2:0] watch_bit;
-
-  always_comb begin
-    for (int unsigned p = 0; p < 3; p++) begin
-      naming[p] = '0;
-      for (int unsigned b = 0; b < BANKS; b++) begin
-        for (int unsigned r = 0; r < ROWS; r++) begin
-          for (int unsigned s = 0; s < 2; s++) begin
-            if ((start_valid_i[b][r][s] != '0)
-                && (start_data_i[b][r][s].tuple == watch_start_data.tuple)
-                && (start_index[b][r][s].word == watch_index.word)
-                && ((start_index[b][r][s].position[0] == watch_index.position[p])
-                    || (start_index[b][r][s].position[1] == watch_index.position[p])
-                    || (start_index[b][r][s].position[2] == watch_index.position[p]))) begin
-              naming[p] = naming[p] + 1'b1;
+        start_counter[p] = '0;
+        start_bit[p] = 1'b0;
+        now_bit[p] = 1'b0;
+        for (int unsigned t = 0; t < TUPLES; t++) begin
+          for (int unsigned w = 0; w < WORDS; w++) begin
+            if ((32'(data.tuple) == t) && (32'(start_index_w.word) == w)) begin
+              start_counter[p] = counter_word[t][w][COUNTER_W*start_index_w.position[p]+:COUNTER_W];
+              start_bit[p] = bloom_word[t][w][start_index_w.position[p]];
+            end
+            if ((32'(data.tuple) == t) && (32'(now_index.word) == w)) begin
+              now_bit[p] = bloom_word[t][w][now_index.position[p]];
             end
           end
         end
       end
-      watch_counter[p] = '0;
-      watch_bit[p] = 1'b0;
-      for (int unsigned t = 0; t < TUPLES; t++) begin
-        for (int unsigned w = 0; w < WORDS; w++) begin
-          if ((32'(watch_start_data.tuple) == t) && (32'(watch_index.word) == w)) begin
-            watch_counter[p] = start_counter_i[t][w][COUNTER_W*watch_index.position[p]+:COUNTER_W];
-            watch_bit[p] = start_bloom_i[t][w][watch_index.position[p]];
-          end
+      for (int g = 0; g < 2; g++) begin
+        needed[g] = (generation == 1'(g)) || (pool_q[g] != '0);
+      end
+    end
+
+    // The start is a quiet engine over any table that meets the invariant at the watched
+    // slots: each of their Bloom bits is set, and each counter is saturated or at least the
+    // number of live slots of the tuple that name that bit. Other counters and bits are free.
+    always_comb begin
+      if (!started_q && (valid != '0) && (32'(data.tuple) < TUPLES)) begin
+        for (int unsigned p = 0; p < 3; p++) begin
+          assume (start_bit[p]);
+          assume ((start_counter[p] == '1) || (SLOT_COUNT_W'(start_counter[p]) >= naming[p]));
         end
       end
     end
+
+    assign watch_reached[k] = ((valid & needed) != '0) && (32'(data.tuple) < TUPLES);
+    assign watch_ok[k] = !watch_reached[k] || (now_bit == '1);
   end
-
-  // The start is a quiet engine over any table that meets the invariant at the watched slot:
-  // each of its Bloom bits is set, and each counter is saturated or at least the number of
-  // live slots of the tuple that name that bit. Counters and bits of other words are free.
-  always_comb begin
-    if (!started_q && (watch_start_valid != '0)
-        && (32'(watch_start_data.tuple) < TUPLES)) begin
-      for (int unsigned p = 0; p < 3; p++) begin
-        assume (watch_bit[p]);
-        assume ((watch_counter[p] == '1) || (SLOT_COUNT_W'(watch_counter[p]) >= naming[p]));
-      end
-    end
-  end
-
-  // hash a of the watched slot's present contents, from the same function
-  always_comb begin
-    assume (agrees(watch_data.key, watch_data.tuple, HASH_W'(watch_hash_i), 1'b0));
-  end
-
-  // the watched slot's Bloom bits now, and the generations that lookups can still use
-  cza_bloom_index_t watch_now_index;
-  logic [2:0] watch_now_bit;
-  logic [1:0] watch_needed;
-  logic check;
-
-  assign watch_now_index = cza_bloom_index(watch_hash_i, WORDS);
-
-  always_comb begin
-    watch_now_bit = '0;
-    for (int unsigned p = 0; p < 3; p++) begin
-      for (int unsigned t = 0; t < TUPLES; t++) begin
-        for (int unsigned w = 0; w < WORDS; w++) begin
-          if ((32'(watch_data.tuple) == t) && (32'(watch_now_index.word) == w)) begin
-            watch_now_bit[p] = bloom_word[t][w][watch_now_index.position[p]];
-          end
-        end
-      end
-    end
-    for (int g = 0; g < 2; g++) begin
-      watch_needed[g] = (generation == 1'(g)) || (pool_q[g] != '0);
-    end
-  end
-
-  assign check = ((watch_valid & watch_needed) != '0) && watch_tuple_ok;
 
   // a Bloom bit has been cleared since the start
   logic cleared_q;
@@ -550,13 +484,11 @@ module cza_bloom_harness
   always_comb begin
     if (started_q && rst_ni) begin
 `ifdef CZA_PROVE_BLOOM
-      if (check) begin
-        assert (watch_now_bit == '1);
-      end
+      assert (watch_ok == '1);
 `endif
 `ifdef CZA_COVER_BLOOM
-      cover (check && (pool_q != '0));
-      cover (check && cleared_q);
+      cover (watch_reached[0] && (pool_q != '0));
+      cover (watch_reached[WATCHED-1] && cleared_q);
 `endif
     end
   end
