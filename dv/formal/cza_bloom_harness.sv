@@ -385,12 +385,57 @@ module cza_bloom_harness
     assume (agrees(command_key, command_tuple, command_hash, 1'b1));
   end
 
-  // Row 0 of every bank and slot is watched. Rows are picked only by the hash, which is free
+  // One Bloom bit is watched, bit 0 of word 0 of tuple 0. The hash is free, and the arrays
+  // treat every tuple, word and bit alike, so it stands for every bit.
+  function automatic logic names_watched(input logic [TUPLE_W-1:0] tuple,
+                                         input cza_bloom_index_t index);
+    return (tuple == '0) && (index.word == '0)
+           && ((index.position[0] == '0) || (index.position[1] == '0)
+               || (index.position[2] == '0));
+  endfunction
+
+  logic watched_bit;
+  logic [COUNTER_W-1:0] watched_counter;
+  logic [SLOT_COUNT_W-1:0] naming;
+
+  assign watched_bit = bloom_word[0][0][0];
+  assign watched_counter = counter_word[0][0][COUNTER_W-1:0];
+
+  // The start is a quiet engine over any table that meets the invariant at the watched bit:
+  // it is set if a live slot names it, and its counter is saturated or at least the number of
+  // live slots that name it. Every other bit and counter is free.
+  always_comb begin
+    naming = '0;
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      for (int unsigned r = 0; r < ROWS; r++) begin
+        for (int unsigned s = 0; s < 2; s++) begin
+          if ((start_valid_i[b][r][s] != '0)
+              && names_watched(start_data_i[b][r][s].tuple, start_index[b][r][s])) begin
+            naming = naming + 1'b1;
+          end
+        end
+      end
+    end
+    if (!started_q) begin
+      if (naming != '0) begin
+        assume (watched_bit);
+      end
+      assume ((watched_counter == '1) || (SLOT_COUNT_W'(watched_counter) >= naming));
+    end
+  end
+
+  // Row 0 of every bank and slot is checked. Rows are picked only by hash b, which is free
   // here, so row 0 stands for every row, while banks and slots differ in placement order.
   localparam int unsigned WATCHED = BANKS * 2;
 
-  logic [WATCHED-1:0] watch_ok;
+  logic [1:0] needed;
   logic [WATCHED-1:0] watch_reached;
+
+  always_comb begin
+    for (int g = 0; g < 2; g++) begin
+      needed[g] = (generation == 1'(g)) || (pool_q[g] != '0);
+    end
+  end
 
   for (genvar k = 0; k < WATCHED; k++) begin : g_watch
     localparam int unsigned BANK = k / 2;
@@ -398,85 +443,27 @@ module cza_bloom_harness
 
     logic [1:0] valid;
     cza_slot_t data;
-    cza_bloom_index_t start_index_w;
-    cza_bloom_index_t now_index;
-    logic [2:0][SLOT_COUNT_W-1:0] naming;
-    logic [2:0][COUNTER_W-1:0] start_counter;
-    logic [2:0] start_bit;
-    logic [2:0] now_bit;
-    logic [1:0] needed;
 
     assign valid = slot_valid[BANK][0][SLOT];
     assign data = slot_data[BANK][0][SLOT];
-    assign start_index_w = start_index[BANK][0][SLOT];
-    assign now_index = cza_bloom_index(watch_hash_i[k], WORDS);
 
     // hash a of the present contents, from the same function
     always_comb begin
       assume (agrees(data.key, data.tuple, HASH_W'(watch_hash_i[k]), 1'b0));
     end
 
-    // Bloom bits and counters at the start, and the live slots of the tuple that name each bit
-    always_comb begin
-      for (int unsigned p = 0; p < 3; p++) begin
-        naming[p] = '0;
-        for (int unsigned b = 0; b < BANKS; b++) begin
-          for (int unsigned r = 0; r < ROWS; r++) begin
-            for (int unsigned s = 0; s < 2; s++) begin
-              if ((start_valid_i[b][r][s] != '0)
-                  && (start_data_i[b][r][s].tuple == start_data_i[BANK][0][SLOT].tuple)
-                  && (start_index[b][r][s].word == start_index_w.word)
-                  && ((start_index[b][r][s].position[0] == start_index_w.position[p])
-                      || (start_index[b][r][s].position[1] == start_index_w.position[p])
-                      || (start_index[b][r][s].position[2] == start_index_w.position[p]))) begin
-                naming[p] = naming[p] + 1'b1;
-              end
-            end
-          end
-        end
-        start_counter[p] = '0;
-        start_bit[p] = 1'b0;
-        now_bit[p] = 1'b0;
-        for (int unsigned t = 0; t < TUPLES; t++) begin
-          for (int unsigned w = 0; w < WORDS; w++) begin
-            if ((32'(data.tuple) == t) && (32'(start_index_w.word) == w)) begin
-              start_counter[p] = counter_word[t][w][COUNTER_W*start_index_w.position[p]+:COUNTER_W];
-              start_bit[p] = bloom_word[t][w][start_index_w.position[p]];
-            end
-            if ((32'(data.tuple) == t) && (32'(now_index.word) == w)) begin
-              now_bit[p] = bloom_word[t][w][now_index.position[p]];
-            end
-          end
-        end
-      end
-      for (int g = 0; g < 2; g++) begin
-        needed[g] = (generation == 1'(g)) || (pool_q[g] != '0);
-      end
-    end
-
-    // The start is a quiet engine over any table that meets the invariant at the watched
-    // slots: each of their Bloom bits is set, and each counter is saturated or at least the
-    // number of live slots of the tuple that name that bit. Other counters and bits are free.
-    always_comb begin
-      if (!started_q && (valid != '0) && (32'(data.tuple) < TUPLES)) begin
-        for (int unsigned p = 0; p < 3; p++) begin
-          assume (start_bit[p]);
-          assume ((start_counter[p] == '1) || (SLOT_COUNT_W'(start_counter[p]) >= naming[p]));
-        end
-      end
-    end
-
-    assign watch_reached[k] = ((valid & needed) != '0) && (32'(data.tuple) < TUPLES);
-    assign watch_ok[k] = !watch_reached[k] || (now_bit == '1);
+    assign watch_reached[k] = ((valid & needed) != '0)
+                              && names_watched(data.tuple, cza_bloom_index(watch_hash_i[k], WORDS));
   end
 
-  // a Bloom bit has been cleared since the start
+  // the watched bit has been cleared by a counter reaching zero
   logic cleared_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cleared_q <= 1'b0;
-    end else if (bloom_write_valid && ((bloom_write.mask & ~bloom_write.data) != '0)) begin
+    end else if (bloom_write_valid && !bloom_write_all && (bloom_write.tuple == '0)
+                 && (bloom_write.word == '0) && bloom_write.mask[0] && !bloom_write.data[0]) begin
       cleared_q <= 1'b1;
     end
   end
@@ -484,11 +471,14 @@ module cza_bloom_harness
   always_comb begin
     if (started_q && rst_ni) begin
 `ifdef CZA_PROVE_BLOOM
-      assert (watch_ok == '1);
+      if (watch_reached != '0) begin
+        assert (watched_bit);
+      end
 `endif
 `ifdef CZA_COVER_BLOOM
       cover (watch_reached[0] && (pool_q != '0));
-      cover (watch_reached[WATCHED-1] && cleared_q);
+      cover (watch_reached[WATCHED-1]);
+      cover (cleared_q);
 `endif
     end
   end

@@ -16,7 +16,8 @@ order: depth 30
 latency: depth 75
 
 [engines]
-smtbmc bitwuzla
+lookup: smtbmc bitwuzla
+load: smtbmc yices
 
 [script]
 generation: read_slang -D SYNTHESIS -D CZA_PROVE_GENERATION -f files.f --top cza_formal_harness
