@@ -95,6 +95,10 @@ module cza_bloom_harness
     .count_events_i('0)
   );
 
+  // The command processor's command input and response ready are cut, so any command
+  // sequence arrives at any time, malformed ones included. The CAM's valid bits and read
+  // entry are free inputs, because the CAM holds no Bloom state.
+  //
   // The initialisation walk is cut to finished with no writes, so the Bloom and counter arrays
   // keep their free initial contents, which are constrained below. Cleared arrays are one
   // of the allowed starts.

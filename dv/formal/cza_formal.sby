@@ -11,7 +11,7 @@ bloom_cover: mode cover
 multiclock off
 generation: depth 24
 bloom: depth 40
-bloom_cover: depth 40
+bloom_cover: depth 45
 order: depth 30
 latency: depth 75
 
