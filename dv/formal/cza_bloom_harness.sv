@@ -337,9 +337,9 @@ module cza_bloom_harness
   logic [HISTORY-1:0] history_valid_q;
   logic history_push;
 
-  assign command_key = u_update_engine.u_processor.masked_key;
-  assign command_tuple = u_update_engine.u_processor.hash_tuple;
-  assign command_hash = u_update_engine.u_processor.hash;
+  assign command_key = u_update_engine.u_processor.u_table_update.masked_key;
+  assign command_tuple = u_update_engine.u_processor.u_table_update.hash_tuple;
+  assign command_hash = u_update_engine.u_processor.u_table_update.hash;
   assign history_push = !history_valid_q[0]
                         || !same_rule(command_key, command_tuple, history_key_q[0], history_tuple_q[0]);
 

@@ -34,7 +34,7 @@ load: prep -top cza_bloom_harness
 load: cutpoint w:u_update_engine.cmd_valid w:u_update_engine.cmd w:u_update_engine.rsp_ready
 load: cutpoint w:u_update_engine.init_busy w:u_update_engine.init_bloom_valid
 load: cutpoint w:u_update_engine.counter_clear_valid w:u_update_engine.init_default_valid
-load: cutpoint w:u_update_engine.u_processor.hash
+load: cutpoint w:u_update_engine.u_processor.u_table_update.hash
 memory_map
 opt -fast
 splitcells
