@@ -11,7 +11,7 @@ Cover points
 ============
 
 The cover points are SVA ``cover property`` statements in ``dv/coverage/cza_cover_points.sv``,
-which binds them into the command processor, the relocation engine, the counting-Bloom
+which binds them into the command processor, the table update, the relocation engine, the counting-Bloom
 shadow, the Bloom filter, the bank dispatcher and the top. Each label is a single point,
 whatever the build, because the per-bank events are combined inside the bound module.
 Verilator counts them in a build with ``--coverage-user``, a run with
