@@ -26,6 +26,7 @@ bloom_cover: read_slang -D SYNTHESIS -D CZA_COVER_BLOOM -f files.f --top cza_blo
 order: read_slang -D SYNTHESIS -D CZA_PROVE_ORDER -f files.f --top cza_formal_harness
 latency: read_slang -D SYNTHESIS -D CZA_PROVE_LATENCY -D CZA_FORMAL_READY -D CZA_FORMAL_WORST -f files.f --top cza_formal_harness
 lookup: prep -top cza_formal_harness
+lookup: flatten
 lookup: cutpoint w:dut.generation w:dut.init_busy w:dut.tuple_cfg w:dut.positive w:dut.hash
 lookup: cutpoint w:dut.bloom_write_valid w:dut.default_write_valid w:dut.cam_write_valid
 lookup: cutpoint w:dut.cam_write w:dut.default_write w:dut.bank_req_valid w:dut.bank_req
