@@ -6,7 +6,7 @@ export TMPDIR := /tmp
 .PHONY: lint test elab coverage mutants model formal synth gates gate-synth gate-sim gate-reset clean
 
 # the shipped build, then the ends of the parameter ranges and the proof build
-RANGES := 8,4,16 32,4,16 8,16,64 16,8,32 4,2,4
+RANGES := 8,4,16 32,4,16 8,16,64 24,12,32 4,2,4
 
 lint:
 	verilator --lint-only -Wall lint/verilator.vlt -f $(FILES) --top-module $(TOP)
