@@ -47,7 +47,49 @@ module cza_acl_top
     return cfg;
   endfunction
 
-  if (CFG != netlist_cfg()) begin : g_build_mismatch
+  // every field is compared, because a testbench with two banks starts from the proof build
+  localparam cza_cfg_t NETLIST_CFG = netlist_cfg();
+
+  if (CFG.tuples != NETLIST_CFG.tuples) begin : g_tuples_mismatch
+    $fatal(1, "testbench tuples %0d, netlist %0d", CFG.tuples, NETLIST_CFG.tuples);
+  end
+  if (CFG.banks != NETLIST_CFG.banks) begin : g_banks_mismatch
+    $fatal(1, "testbench banks %0d, netlist %0d", CFG.banks, NETLIST_CFG.banks);
+  end
+  if (CFG.rows != NETLIST_CFG.rows) begin : g_rows_mismatch
+    $fatal(1, "testbench rows %0d, netlist %0d", CFG.rows, NETLIST_CFG.rows);
+  end
+  if (CFG.cam_entries != NETLIST_CFG.cam_entries) begin : g_cam_entries_mismatch
+    $fatal(1, "testbench cam_entries %0d, netlist %0d", CFG.cam_entries, NETLIST_CFG.cam_entries);
+  end
+  if (CFG.bloom_words != NETLIST_CFG.bloom_words) begin : g_bloom_words_mismatch
+    $fatal(1, "testbench bloom_words %0d, netlist %0d", CFG.bloom_words, NETLIST_CFG.bloom_words);
+  end
+  if (CFG.queue_depth != NETLIST_CFG.queue_depth) begin : g_queue_depth_mismatch
+    $fatal(1, "testbench queue_depth %0d, netlist %0d", CFG.queue_depth, NETLIST_CFG.queue_depth);
+  end
+  if (CFG.reorder_entries != NETLIST_CFG.reorder_entries) begin : g_reorder_entries_mismatch
+    $fatal(1, "testbench reorder_entries %0d, netlist %0d", CFG.reorder_entries, NETLIST_CFG.reorder_entries);
+  end
+  if (CFG.update_interval != NETLIST_CFG.update_interval) begin : g_update_interval_mismatch
+    $fatal(1, "testbench update_interval %0d, netlist %0d", CFG.update_interval, NETLIST_CFG.update_interval);
+  end
+  if (CFG.touched_records != NETLIST_CFG.touched_records) begin : g_touched_records_mismatch
+    $fatal(1, "testbench touched_records %0d, netlist %0d", CFG.touched_records, NETLIST_CFG.touched_records);
+  end
+  if (CFG.relocation_depth != NETLIST_CFG.relocation_depth) begin : g_relocation_depth_mismatch
+    $fatal(1, "testbench relocation_depth %0d, netlist %0d", CFG.relocation_depth, NETLIST_CFG.relocation_depth);
+  end
+  if (CFG.default_sets != NETLIST_CFG.default_sets) begin : g_default_sets_mismatch
+    $fatal(1, "testbench default_sets %0d, netlist %0d", CFG.default_sets, NETLIST_CFG.default_sets);
+  end
+  if (CFG.cmd_fifo_words != NETLIST_CFG.cmd_fifo_words) begin : g_cmd_fifo_words_mismatch
+    $fatal(1, "testbench cmd_fifo_words %0d, netlist %0d", CFG.cmd_fifo_words, NETLIST_CFG.cmd_fifo_words);
+  end
+  if (CFG.rsp_fifo_entries != NETLIST_CFG.rsp_fifo_entries) begin : g_rsp_fifo_entries_mismatch
+    $fatal(1, "testbench rsp_fifo_entries %0d, netlist %0d", CFG.rsp_fifo_entries, NETLIST_CFG.rsp_fifo_entries);
+  end
+  if (CFG != NETLIST_CFG) begin : g_build_mismatch
     $fatal(1, "testbench configuration differs from the netlist build");
   end
 
