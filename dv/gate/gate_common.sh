@@ -19,9 +19,4 @@ netlist_ready() {
   return 0
 }
 
-cell_dir=$FLOW_HOME/platforms/asap7/verilog/stdcell
-shopt -s nullglob
-cell_models=("$cell_dir"/*RVT*.v "$cell_dir"/empty.v)
-shopt -u nullglob
-[ "${#cell_models[@]}" -ge 6 ] || fail "ASAP7 cell models missing from $cell_dir"
 macro_models=(dv/gate/fakeram7_256x256.v dv/gate/fakeregfile_128x64.v)

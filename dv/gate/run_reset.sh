@@ -4,6 +4,12 @@ cd "$(dirname "$0")/../.."
 source dv/gate/gate_common.sh
 netlist_ready
 
+cell_dir=$FLOW_HOME/platforms/asap7/verilog/stdcell
+shopt -s nullglob
+cell_models=("$cell_dir"/*RVT*.v "$cell_dir"/empty.v)
+shopt -u nullglob
+[ "${#cell_models[@]}" -ge 6 ] || fail "ASAP7 cell models missing from $cell_dir"
+
 out=$GATE_DIR/reset
 cycles=${CYCLES:-1000}
 mkdir -p "$out"
