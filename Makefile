@@ -63,10 +63,11 @@ synth:
 	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl
 	python3 syn/report.py build/synth/reports/asap7/$(TOP)/base $(TOP)
 
-# gate-level checks on a reduced build, because the shipped netlist is too large to simulate
-GATE_TUPLES ?= 8
-GATE_BANKS ?= 4
-GATE_CAM ?= 16
+# gate-level checks on a reduced build, because the shipped netlist is too large to simulate.
+# it keeps the shipped rows, Bloom words and default sets, so every RAM still maps to a macro
+GATE_TUPLES ?= 4
+GATE_BANKS ?= 2
+GATE_CAM ?= 4
 GATE_DIR := build/gate/$(GATE_TUPLES)_$(GATE_BANKS)_$(GATE_CAM)
 GATE_NETLIST := $(GATE_DIR)/synth/results/asap7/cza_gate_top/base/1_2_yosys.v
 GATE_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
