@@ -72,6 +72,10 @@ done
   done
   if ! grep -qx "$config" "$out/built.txt"; then
     echo "$config" >>"$out/built.txt"
+    # only the shipped build carries long runs, so the others compile unoptimised in about
+    # half the time
+    build_opt=
+    [ "$config" = top_32_16_64 ] || [ -n "${OPT:-}" ] || build_opt=-O0
     build "$config" </dev/null -f rtl/cza_acl.f -f dv/tb/cza_tb.f --top-module cza_tb_top \
       -GTUPLES="$tuples" -GBANKS="$banks" -GCAM_ENTRIES="$cam" "${params[@]}" || exit 1
   fi
@@ -89,15 +93,15 @@ fi
 run_one() {
   local name=$1 label=$2 sim=$3
   shift 3
-  local log=$OUT/$label.log status=0
+  local log=$OUT/$label.log status=0 started=$SECONDS
   [ "$COVERAGE" != 1 ] || set -- "$@" "+verilator+coverage+file+$OUT/coverage/$label.dat"
   timeout "${TEST_TIMEOUT:-1800}" "$sim" "$@" >"$log" 2>&1 || status=$?
   if [ "$status" -eq 0 ] && grep -q "^TEST PASS" "$log" && ! grep -q "^TEST FAIL" "$log"; then
-    echo "PASS $name ($label)"
+    echo "PASS $name ($label) $((SECONDS - started)) s"
   elif [ "$status" -eq 124 ]; then
     echo "FAIL $name ($label) wall-clock time-out"
   else
-    echo "FAIL $name ($label)"
+    echo "FAIL $name ($label) $((SECONDS - started)) s"
   fi
   grep "^FIGURE" "$log" | sed "s/^/  $label: /" || true
 }
