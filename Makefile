@@ -3,7 +3,7 @@ TOP := cza_acl_top
 FILES := rtl/cza_acl.f
 export TMPDIR := /tmp
 
-.PHONY: lint test elab mutants model formal synth clean
+.PHONY: lint test elab mutants model formal synth pnr clean
 
 # the shipped build, then the ends of the parameter ranges and the proof build
 RANGES := 8,4,16 32,4,16 8,16,64 16,8,32 4,2,4
@@ -45,7 +45,18 @@ SYNTH_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config
 synth:
 	$(SYNTH_FLOW) synth
 	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl
-	python3 syn/report.py build/synth/reports/asap7/$(TOP)/base $(TOP)
+	python3 syn/report.py synth build/synth/reports/asap7/$(TOP)/base $(TOP)
+
+# one unit per run, named by DESIGN_NAME, see syn/config.mk for the reduced builds
+PNR_HOME = $(CURDIR)/build/pnr/$(DESIGN_NAME)
+PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  WORK_HOME=$(PNR_HOME)
+
+pnr:
+	@test -n "$(DESIGN_NAME)" || { echo "pnr: set DESIGN_NAME to a unit module"; exit 1; }
+	$(PNR_FLOW)
+	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl
+	python3 syn/report.py layout $(PNR_HOME)/reports/asap7/$(DESIGN_NAME)/base $(DESIGN_NAME)
 
 clean:
 	rm -rf build

@@ -12,6 +12,11 @@ export SDC_FILE = $(CZA_ROOT)/syn/constraints.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
+# hierarchical mapping maps a module instanced many times (the H3 units, the entry-compare
+# banks) once, where the flat run spent more than an hour in ABC on about a million gates
+export SYNTH_HIERARCHICAL ?= 1
+export SYNTH_MINIMUM_KEEP_SIZE ?= 0
+
 # the bank dispatcher's probe-count trees unroll past the front end's default limit of 4,000
 export SYNTH_SLANG_ARGS = --unroll-limit=1000000
 
@@ -32,3 +37,27 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
+
+# layout, one unit per run
+export CORE_UTILIZATION ?= 40
+export CORE_MARGIN ?= 2
+export PLACE_DENSITY ?= 0.55
+export HOLD_SLACK_MARGIN ?= 10
+export NUM_CORES ?= 3
+
+# units too large for one layout run are built smaller; -G replaces the whole configuration
+# struct, so every field is given
+cza_cfg = cza_pkg::cza_cfg_t'{tuples:$(1), banks:$(2), rows:512, cam_entries:$(3), \
+  bloom_words:128, queue_depth:8, reorder_entries:64, update_interval:16, \
+  touched_records:512, relocation_depth:3, default_sets:4096, cmd_fifo_words:64, \
+  rsp_fifo_entries:16}
+
+CFG_cza_mask_hash = $(call cza_cfg,2,16,64)
+CFG_cza_bloom_filter = $(call cza_cfg,4,16,64)
+CFG_cza_bank_dispatch = $(call cza_cfg,8,4,64)
+CFG_cza_overflow_cam = $(call cza_cfg,32,16,16)
+CFG_cza_update_engine = $(call cza_cfg,8,4,16)
+
+ifneq ($(CFG_$(DESIGN_NAME)),)
+export VERILOG_TOP_PARAMS = CFG {$(CFG_$(DESIGN_NAME))}
+endif

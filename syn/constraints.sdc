@@ -17,4 +17,7 @@ set_output_delay -min -50 -clock clk_i [all_outputs]
 
 # rst_ni is asynchronous and its release is synchronised inside the block, so no path from the
 # port is timed
-set_false_path -from [get_ports rst_ni]
+set reset_port [get_ports -quiet rst_ni]
+if {[llength $reset_port]} {
+  set_false_path -from $reset_port
+}

@@ -1,0 +1,65 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+
+set spef [file join $::env(RESULTS_DIR) 6_final.spef]
+if {![file exists $spef]} {
+  error "missing $spef"
+}
+read_spef $spef
+set_propagated_clock [all_clocks]
+
+set report [file join $::env(REPORTS_DIR) layout_sta.txt]
+set channel [open $report w]
+
+# cell and macro count, fill and tap cells left out
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set cells 0
+set macros 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set type [$master getType]
+  if {$type eq "BLOCK"} {
+    incr macros
+  } elseif {[string match CORE* $type] && $type ni {CORE_SPACER CORE_WELLTAP}} {
+    incr cells
+  } else {
+    continue
+  }
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+}
+puts $channel "cells $cells"
+puts $channel "macros $macros"
+puts $channel "area [format %.1f $area]"
+
+# signal nets with two or more pins and no wire
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts $channel "unrouted $unrouted"
+
+foreach corner {WC BC} {
+  set scene [sta::find_scene $corner]
+  foreach {check type} {setup max hold min} {
+    set worst [sta::time_sta_ui [sta::worst_slack_scene $scene $type]]
+    set total [sta::time_sta_ui [sta::total_negative_slack_scene_cmd $scene $type]]
+    puts $channel "$check $corner [format %.1f $worst] [format %.1f $total]"
+  }
+}
+close $channel
+
+report_checks -path_delay max -group_path_count 3 -endpoint_path_count 1 -digits 1 \
+  > [file join $::env(REPORTS_DIR) layout_paths.txt]
+report_checks -path_delay min -group_path_count 3 -endpoint_path_count 1 -digits 1 \
+  >> [file join $::env(REPORTS_DIR) layout_paths.txt]
+puts "wrote $report"
