@@ -12,10 +12,10 @@ export SDC_FILE = $(CZA_ROOT)/syn/constraints.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
-# hierarchical mapping maps a module instanced many times (the H3 units, the entry-compare
-# banks) once, where the flat run spent more than an hour in ABC on about a million gates
+# every module is kept and mapped by ABC on its own, because the flat run spent more than an
+# hour in ABC on about a million gates; the slang front end gives each instance its own
+# module, so the 32 H3 units and 16 banks are still mapped one by one
 export SYNTH_HIERARCHICAL ?= 1
-export SYNTH_MINIMUM_KEEP_SIZE ?= 0
 
 # the bank dispatcher's probe-count trees unroll past the front end's default limit of 4,000
 export SYNTH_SLANG_ARGS = --unroll-limit=1000000

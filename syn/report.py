@@ -5,6 +5,7 @@ from pathlib import Path
 
 MACRO_PATTERN = re.compile(r"fakeram|fakeregfile")
 PATH_COUNT = 5
+MODULE_COUNT = 12
 
 
 def fail(message):
@@ -19,28 +20,58 @@ def read_report(folder, name):
     return path.read_text().splitlines()
 
 
+def parse_cell_rows(lines, index):
+    types = {}
+    while index < len(lines) and lines[index].strip():
+        line = lines[index]
+        if re.fullmatch(r"\s*\d+\s+\S+\s+submodules", line):
+            index += 1
+            while index < len(lines) and lines[index].strip():
+                if not re.fullmatch(r"\s*\d+\s+\S+\s+\S+", lines[index]):
+                    fail(f"cannot parse submodule line '{lines[index].strip()}'")
+                index += 1
+            break
+        row = re.fullmatch(r"\s*(\d+)\s+\S+\s+(\S+)", line)
+        if not row:
+            fail(f"cannot parse cell line '{line.strip()}'")
+        types[row.group(2)] = int(row.group(1))
+        index += 1
+    return types, index
+
+
 def parse_stat(lines, design):
-    header = f"=== {design} ==="
-    if header not in [line.strip() for line in lines]:
-        fail(f"no statistics section for {design} in synth_stat.txt")
-    start = [line.strip() for line in lines].index(header)
+    stripped = [line.strip() for line in lines]
+    hierarchical = "=== design hierarchy ===" in stripped
+    header = "=== design hierarchy ===" if hierarchical else f"=== {design} ==="
+    if header not in stripped:
+        fail(f"no statistics section '{header}' in synth_stat.txt")
+    index = stripped.index(header) + 1
+
+    # module totals, each counted with its submodules
+    modules = []
+    if hierarchical:
+        while index < len(lines):
+            line = lines[index]
+            row = re.fullmatch(r"\s*(\d+)\s+([\d.]+)\s+(\S+)", line)
+            if row:
+                modules.append((int(row.group(1)), float(row.group(2)), row.group(3)))
+            elif not line.strip() and modules:
+                break
+            elif line.strip() and not re.fullmatch(r"\s*[|+].*", line):
+                fail(f"cannot parse hierarchy line '{line.strip()}'")
+            index += 1
+        if not modules or modules[0][2] != design:
+            fail(f"no hierarchy entry for {design} in synth_stat.txt")
 
     cells = None
     area = None
     types = {}
-    index = start + 1
     while index < len(lines):
         line = lines[index]
         match = re.fullmatch(r"\s*(\d+)\s+\S+\s+cells", line)
-        if match:
+        if match and cells is None:
             cells = int(match.group(1))
-            index += 1
-            while index < len(lines) and lines[index].strip():
-                row = re.fullmatch(r"\s*(\d+)\s+\S+\s+(\S+)", lines[index])
-                if not row:
-                    fail(f"cannot parse cell line '{lines[index].strip()}'")
-                types[row.group(2)] = int(row.group(1))
-                index += 1
+            types, index = parse_cell_rows(lines, index + 1)
             continue
         match = re.fullmatch(r"\s*Chip area for (?:top )?module '\\?(\S+)': ([\d.]+)", line)
         if match and match.group(1) == design:
@@ -55,7 +86,7 @@ def parse_stat(lines, design):
     if sum(types.values()) != cells:
         fail(f"cell types add up to {sum(types.values())}, not {cells}")
     macros = {name: count for name, count in types.items() if MACRO_PATTERN.match(name)}
-    return cells, area, macros
+    return cells, area, macros, modules[1:]
 
 
 def parse_timing(lines):
@@ -96,13 +127,37 @@ def parse_timing(lines):
     return worst, total, paths[:PATH_COUNT]
 
 
-def main():
-    if len(sys.argv) != 3:
-        fail("usage: report.py REPORTS_DIR DESIGN_NAME")
-    folder = Path(sys.argv[1])
-    design = sys.argv[2]
+def parse_layout(lines):
+    figures = {}
+    for line in lines:
+        fields = line.split()
+        if len(fields) == 2 and fields[0] in ("cells", "macros", "unrouted"):
+            figures[fields[0]] = int(fields[1])
+        elif len(fields) == 2 and fields[0] == "area":
+            figures["area"] = float(fields[1])
+        elif len(fields) == 4 and fields[0] in ("setup", "hold") and fields[1] in ("WC", "BC"):
+            figures[(fields[0], fields[1])] = (float(fields[2]), float(fields[3]))
+        else:
+            fail(f"cannot parse layout line '{line.strip()}'")
+    for key in ("cells", "macros", "area", "unrouted", ("setup", "WC"), ("hold", "WC"),
+                ("setup", "BC"), ("hold", "BC")):
+        if key not in figures:
+            fail(f"no {' '.join(key) if isinstance(key, tuple) else key} in layout_sta.txt")
+    return figures
 
-    cells, area, macros = parse_stat(read_report(folder, "synth_stat.txt"), design)
+
+def count_drc(lines):
+    count = 0
+    for line in lines:
+        if line.startswith("violation type:"):
+            count += 1
+        elif not re.fullmatch(r"\s+(srcs:.*|bbox = .* on Layer \S+|comment:.*)|\s*", line):
+            fail(f"cannot parse DRC line '{line.strip()}'")
+    return count
+
+
+def report_synth(folder, design):
+    cells, area, macros, modules = parse_stat(read_report(folder, "synth_stat.txt"), design)
     worst, total, paths = parse_timing(read_report(folder, "synth_sta.txt"))
 
     print(f"design        {design}")
@@ -115,6 +170,38 @@ def main():
     print("worst paths")
     for path in paths:
         print(f"  {path['slack']:8.1f}  {path['start']}  ->  {path['end']}")
+    if modules:
+        print("largest modules, cells with submodules")
+        for count, _, name in sorted(modules, reverse=True)[:MODULE_COUNT]:
+            print(f"  {count:8d}  {name}")
+
+
+def report_layout(folder, design):
+    read_report(folder, "6_finish.rpt")
+    figures = parse_layout(read_report(folder, "layout_sta.txt"))
+    drc = count_drc(read_report(folder, "5_route_drc.rpt"))
+
+    print(f"design        {design}")
+    print(f"cells         {figures['cells']}")
+    print(f"macros        {figures['macros']}")
+    print(f"area          {figures['area']:.1f} um2")
+    for corner in ("WC", "BC"):
+        for check in ("setup", "hold"):
+            worst, total = figures[(check, corner)]
+            print(f"{check:5s} {corner}      wns {worst:.1f} ps  tns {total:.1f} ps")
+    print(f"drc           {drc}")
+    print(f"unrouted      {figures['unrouted']}")
+
+
+def main():
+    if len(sys.argv) != 4 or sys.argv[1] not in ("synth", "layout"):
+        fail("usage: report.py synth|layout REPORTS_DIR DESIGN_NAME")
+    folder = Path(sys.argv[2])
+    design = sys.argv[3]
+    if sys.argv[1] == "synth":
+        report_synth(folder, design)
+    else:
+        report_layout(folder, design)
 
 
 if __name__ == "__main__":
