@@ -52,7 +52,7 @@ def parse_stat(lines, design):
     if hierarchical:
         while index < len(lines):
             line = lines[index]
-            row = re.fullmatch(r"\s*(\d+)\s+([\d.]+)\s+(\S+)", line)
+            row = re.fullmatch(r"\s*(\d+)\s+([\d.]+(?:E[+-]\d+)?)\s+(\S+)", line)
             if row:
                 modules.append((int(row.group(1)), float(row.group(2)), row.group(3)))
             elif not line.strip() and modules:
