@@ -10,8 +10,10 @@ foreach port [all_inputs -no_clocks] {
   }
 }
 
+# the clock at the ports is ideal while the clock inside is propagated, so the minimum input
+# delay carries an upstream clock tree insertion (about 100 ps) as well as clock-to-output
 set_input_delay -max 350 -clock clk_i $data_inputs
-set_input_delay -min 50 -clock clk_i $data_inputs
+set_input_delay -min 150 -clock clk_i $data_inputs
 set_output_delay -max 350 -clock clk_i [all_outputs]
 set_output_delay -min -50 -clock clk_i [all_outputs]
 
