@@ -56,7 +56,7 @@ CFG_cza_mask_hash = $(call cza_cfg,2,16,64)
 CFG_cza_bloom_filter = $(call cza_cfg,4,16,64)
 CFG_cza_bank_dispatch = $(call cza_cfg,8,4,64)
 CFG_cza_reorder_resolve = $(call cza_cfg,32,4,64)
-CFG_cza_overflow_cam = $(call cza_cfg,32,16,16)
+CFG_cza_overflow_cam = $(call cza_cfg,32,16,4)
 CFG_cza_update_engine = $(call cza_cfg,8,4,16)
 
 ifneq ($(CFG_$(DESIGN_NAME)),)
