@@ -58,6 +58,9 @@ CFG_cza_bank_dispatch = $(call cza_cfg,4,2,64)
 CFG_cza_reorder_resolve = $(call cza_cfg,32,4,64)
 CFG_cza_overflow_cam = $(call cza_cfg,32,16,4)
 CFG_cza_update_engine = $(call cza_cfg,8,4,16)
+CFG_cza_cmd_frontend = $(call cza_cfg,8,4,16)
+CFG_cza_bloom_counters = $(call cza_cfg,8,4,16)
+CFG_cza_cmd_processor = $(call cza_cfg,8,4,16)
 
 ifneq ($(CFG_$(DESIGN_NAME)),)
 export VERILOG_TOP_PARAMS = CFG {$(CFG_$(DESIGN_NAME))}
