@@ -45,6 +45,11 @@ export PLACE_DENSITY ?= 0.55
 export HOLD_SLACK_MARGIN ?= 10
 export NUM_CORES ?= 3
 
+# at 40 percent the hold buffers on the slot RAM write data found no free sites next to the macros
+ifeq ($(DESIGN_NAME),cza_entry_compare)
+export CORE_UTILIZATION = 30
+endif
+
 # units too large for one layout run are built smaller; -G replaces the whole configuration
 # struct, so every field is given
 cza_cfg = cza_pkg::cza_cfg_t'{tuples:$(1), banks:$(2), rows:512, cam_entries:$(3), \
