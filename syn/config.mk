@@ -44,6 +44,8 @@ export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.55
 export HOLD_SLACK_MARGIN ?= 10
 export NUM_CORES ?= 3
+export PRE_CTS_TCL = $(CZA_ROOT)/syn/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(CZA_ROOT)/syn/hold_repair.tcl
 
 # at 40 percent the hold buffers on the slot RAM write data found no free sites next to the macros
 ifeq ($(DESIGN_NAME),cza_entry_compare)
