@@ -61,7 +61,7 @@ cza_cfg = cza_pkg::cza_cfg_t'{tuples:$(1), banks:$(2), rows:512, cam_entries:$(3
 
 CFG_cza_mask_hash = $(call cza_cfg,2,16,64)
 CFG_cza_bloom_filter = $(call cza_cfg,4,16,64)
-CFG_cza_bank_dispatch = $(call cza_cfg,4,2,64)
+CFG_cza_bank_dispatch = $(call cza_cfg,2,2,64)
 CFG_cza_reorder_resolve = $(call cza_cfg,32,4,64)
 CFG_cza_overflow_cam = $(call cza_cfg,32,16,4)
 CFG_cza_update_engine = $(call cza_cfg,8,4,16)
