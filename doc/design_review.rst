@@ -76,8 +76,9 @@ written.
      - medium
      - The proof build has four default sets and eight Bloom words, and the proof harness
        may drive the command processor's own interface.
-     - ``make formal``: the harness drives the processor's command interface for the Bloom
-       property; three properties pass as bounded proofs, the Bloom property is not yet decided
+     - ``make formal``: three properties pass as bounded proofs at depths 24, 30 and 75. The
+       Bloom property's harness starts the update engine from any table state that meets the
+       Bloom invariant and drives its command interface, and that check is not yet decided
    * - R10
      - Each Bloom positive costs two bucket reads, so a naive count of no-match reads
        exceeds 2 percent once true hits are common.

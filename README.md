@@ -28,9 +28,9 @@ hitlessly in two phases.
                         |
                  result (valid/ready)
 
-   AXI4-Lite -> command FIFO -> parser -> command processor -> bank update slots,
-                response FIFO <-          (placement, relocation,   Bloom and counters,
-                registers                  generations, cleanup)    CAM, default table
+   AXI4-Lite -> command FIFO -> parser -> command processor -> table update -> bank update slots
+                response FIFO <-          (CAM, generations,   (hashing, placement,  Bloom and counters,
+                registers                  commit, cleanup)     relocation)          CAM, default table
 ```
 
 ## Layout
@@ -41,14 +41,14 @@ hitlessly in two phases.
 | `rtl/pkg/` | `cza_pkg`: configuration struct, structs, codes, H3 generator |
 | `rtl/prim/` | RAM wrappers with simulation models and ASAP7 macro mapping, FIFO, reset synchronizer |
 | `sw/cza_acl_regs.h` | register header for software |
-| `dv/` | reference model, testbenches, tests, mutants, Murphi models, proof harness |
-| `doc/` | specification, interface, design review, update protocol model |
-| `syn/` | elaboration script, flow configuration, SDC and report script |
+| `dv/` | reference model, testbenches, tests, cover points, mutants, Murphi models, proof harnesses, gate-level checks |
+| `doc/` | specification, interface, verification, design review, update protocol model |
+| `syn/` | elaboration script, flow configuration, SDC and report scripts |
 
-The behaviour is specified in `doc/spec.rst`, and everything seen at the ports and
-registers in `doc/interface.rst`.
+The behaviour is specified in `doc/spec.rst`, everything seen at the ports and registers in
+`doc/interface.rst`, and the cover points and directed tests in `doc/verification.rst`.
 
-## Features that work
+## Features
 
 Each of these runs in the top-level tests of `make test` at the shipped build unless noted.
 
@@ -64,8 +64,11 @@ Each of these runs in the top-level tests of `make test` at the shipped build un
   count, cleanup after the old generation drains, counting-Bloom shadow with saturating
   4-bit counters, touched list of 512 records.
 - Initialisation walk after reset; reset in mid-traffic and in mid-cleanup.
-- Status registers: identification, configuration, state, FIFO levels, occupancy and nine
-  event counters.
+- Status registers: identification, version, configuration, state, FIFO levels, occupancy
+  and nine event counters.
+- Every configuration value of the specification's table runs in the top-level tests,
+  relocation depths 1, 2 and 3 included. A configuration past the limits of that table
+  stops elaboration.
 
 ## Measured results
 
@@ -73,17 +76,25 @@ Each of these runs in the top-level tests of `make test` at the shipped build un
 |---|---|---|---|
 | throughput, 32 tuples, 12,288 rules, 60% hits, output ready | at least 0.95 keys/clock | 1.000 keys/clock | `make test` (`line_rate`, `+RULES=12288`) |
 | worst latency, same load | at most 64 cycles | 21 cycles | `make test` (`line_rate`, `+RULES=12288`) |
-| rules placed of 12,288 | | 12,288 (1 in the CAM, none refused) | `make test` (`line_rate`, `+RULES=12288`) |
 | throughput during a 256-command transaction | at least 0.90 keys/clock | 1.000 keys/clock | `make test` (`hitless_update`) |
 | worst latency, worst-case stream at the proof size | at most 64 cycles | 47 cycles | `make test` (`worst_latency`, 4/2/4) |
 | false-positive probes, 512 entries in one tuple | at most 2% | 1.57% (extra reads of true hits counted apart) | `make test` (`prefilter`) |
-| rules placed before the first FULL, random rules | 16,384 | 14,179 (CAM full, 14,118 slots used) | `make test` (`capacity`) |
-| throughput at the range ends (8/4/16, 32/4/16, 8/16/64, 16/8/32, 512 rules) | at least 0.95 keys/clock | 1.000 keys/clock, 19 to 21 cycles | `make test` (`line_rate`, `+RULES=512`) |
-| lint (Verilator -Wall, slang), shipped build, range ends and proof build | clean | clean | `make lint` |
+| rules placed before the first FULL, random rules | 16,384 | 14,179 (CAM full) | `make test` (`capacity`) |
+| throughput at the range ends and middle (8/4/16, 32/4/16, 8/16/64, 24/12/32, 512 rules) | at least 0.95 keys/clock | 1.000 keys/clock, 19 to 21 cycles | `make test` (`line_rate`, `+RULES=512`) |
+| RTL line coverage, all tests | at least 90% | 99.8% (1,536 of 1,539), every file at least 97.9% | `make coverage` |
+| RTL branch coverage, all tests | at least 90% | 98.7% (626 of 634), every file at least 93.3% | `make coverage` |
+| test plan cover points | every point hit | 38 of 38 | `make coverage` |
+| mutants | every row killed, at most two waived | 28 killed, 2 waived as equivalent | `make mutants` |
+| lint (Verilator -Wall, slang), shipped build, range ends, middle and proof build | clean | clean | `make lint` |
 | elaboration (latch, loop, undriven, multiple drivers, reset values) | none | none | `make elab` |
-| Murphi models of the update protocol | no error | no error, 3.1 million and 71,000 states | `make model` |
 | probe generation, exactly once in order, 64-cycle latency (proof size) | proved | bounded proofs, depths 24, 30 and 75 | `make formal` |
-| Bloom no-negative property (proof size) | proved | not decided: the check is not reached within depth 45 | `make formal` |
+| Bloom no-negative property (proof size) | proved | not decided | `make formal` |
+| Murphi models of the update protocol | no error | no error, 3.1 million and 71,000 states (not rerun) | `make model` |
+| full design, ASAP7, 575 MHz, slow corner, before placement | no negative slack | 1,414,052 cells, 196 macros (162 fakeram7_256x256, 34 fakeregfile_128x64), 656,369 um2, worst slack -186.9 ps, total -5,571 ps | `make synth` |
+| gate-level `line_rate` (+RULES=64) on the synthesized 4/2/4 netlist | pass | pass, 1.000 keys/clock, 17 cycles | `make gate-sim` |
+| synthesized 4/2/4 netlist from X through reset | every control output known | known in all 1,000 cycles after reset | `make gate-reset` |
+| unit layouts at 575 MHz, WC and BC: `cza_default_table` (shipped), `cza_mask_hash` (2 tuples), `cza_bloom_filter` (4 tuples) | routed, no DRC violation, no negative setup or hold slack | all three met: least setup slack +778.5 ps, least hold slack +20.7 ps, 0 DRC, 0 unrouted | `make pnr` |
+| unit layout of `cza_entry_compare` (shipped, 8 slot macros) | as above | missed twice on hold at the slot RAM write data: -250 ps, then -313 ps at WC | `make pnr` |
 
 The three bounded proofs replace the update engine's outputs with free values, so they hold
 for any command sequence. The latency proof assumes the output always ready and keys every
@@ -91,18 +102,44 @@ cycle, and at depth 75 only keys accepted in the first cycles reach an age of 64
 
 ## Checks
 
-`make lint`, `make test`, `make elab` and `make mutants` run in CI (`.ci/run`), which takes
-about 18 minutes on eight cores, more than the ten minutes it aims at, because of the
-number of testbench configurations and the mutant rebuilds. `make test` builds each
-testbench configuration once and runs every line of `dv/tests/tests.txt` and the two unit
-benches, with assertions on and random initial state; it ends with a line
-`N passed, N failed`. `make model` (Debian package rumur), `make formal` and `make synth`
-run outside CI.
+CI (`.ci/run`) runs `make lint`, `make elab`, `make test`, `make coverage`, `make formal`
+and `make mutants`, and prints the time of each stage. On eight cores, with layout runs
+beside it, `make lint` took 108 s, `make elab` 97 s, `make test` 1,850 s and `make coverage`
+2 s. `make formal` (the three decided tasks) took about 26 minutes and `make mutants` 19
+minutes in runs made at the same time, so CI takes about 80 minutes, well past the half
+hour it aims at. Its stages used about three CPU-hours, so a two-core machine would need
+at least 90 minutes, close to the two-hour limit.
+
+`make test` builds each testbench configuration once, with line and branch coverage and
+the cover points, and runs every line of `dv/tests/tests.txt` and the two unit benches with
+assertions on and random initial state. It ends with a line `N passed, N failed`.
+`make coverage` merges the data of the last `make test` and checks it against the targets,
+with the exclusions listed in `dv/coverage/exclusions.txt`. CI runs `make formal` on the
+three decided properties only (`FORMAL_TASKS`), because the Bloom property is not decided.
 
 The mutant table `dv/mutants/mutants.tsv` holds 30 deliberate test bugs, drawn once by
 `dv/mutants/draw.py`, each applied to a copy of the tree and run against the test the table
-names. CI runs the rows of the units listed in `dv/mutants/enabled.txt`, whose own tests
-kill all of their rows.
+names. Every unit with rows is in `dv/mutants/enabled.txt`, and two rows are waived as
+equivalent in `dv/mutants/waived.txt`.
+
+`make model` (Debian package rumur), `make synth`, `make pnr` and the gate-level checks
+(`make gates`) run outside CI.
+
+## Synthesis and layout
+
+`make synth` keeps every module and maps each with ABC on its own, because a flat run spent
+more than an hour in ABC on about a million gates. The slang front end gives every instance
+its own module, so the 16 banks and 32 H3 units are still mapped one by one. The full
+shipped build took two hours on eight cores.
+
+`make pnr DESIGN_NAME=<unit>` places and routes one unit with the stock flow at both
+corners (`CORNERS = WC BC`), from `syn/config.mk` and `syn/constraints.sdc`, and
+`syn/report.py` reads the flow's reports. A unit above about 30,000 cells is built smaller
+through `syn/config.mk`, because the full design has 1.4 million cells: mask-and-hash at 2
+tuples, the Bloom filter at 4 tuples, the overflow CAM at 4 entries, the bank dispatcher at
+2 tuples and 2 banks, and the parts of the update engine at 8 tuples, 4 banks and 16 CAM
+entries. The gate-level checks synthesize a 4/2/4 build that keeps the shipped rows, Bloom
+words and default sets, so every RAM is a macro.
 
 ## Known issues
 
@@ -113,18 +150,35 @@ kill all of their rows.
 - The tables hold 14,179 random rules before the first FULL, not 16,384 (`make test`,
   `capacity`): two-choice buckets of two slots fill to about 89.7 percent at best.
 - Relocation moves only committed entries, so a large rule set must be committed in parts.
-- The Bloom no-negative proof is not decided (`make formal` fails on it): within depth 45
-  no lookup reaches a live matching entry, so its check is never exercised.
-- Full-design synthesis (`make synth`) did not finish: ABC mapping of about one million
-  gates ran for more than an hour on eight cores, so there is no cell count, macro count or
-  slack for the full design yet. Unit runs of the same flow (`make synth` with `DESIGN_NAME` and `CZA_FILE_LIST` naming one unit) at the slow corner had positive
-  slack, the least being 45 ps in the update engine, where one gate drives the write data of
-  all 32 counter macros. The flops of the bank queues (every probe carries the 310-bit key)
-  and of the CAM make the design far larger than a single layout run can take.
-- Mutants that no test kills yet, so their units are not in `dv/mutants/enabled.txt`
-  (`make mutants` with every unit enabled, outside CI): M11, M20 and M27 in the command
-  processor, M24 in the CAM free-entry finder, and M05 in cleanup, whose test ran into the
-  wall-clock limit instead of its cycle watchdog. M13 and M26 are equivalent and waived in
-  `dv/mutants/waived.txt`.
-- Relocation depths 1 and 2 are not exercised by the tests; the shipped depth 3 is.
-- No coverage target yet.
+- The Bloom no-negative property is not decided, so `make formal` with all tasks fails and CI
+  runs the other three. The harness starts from any table state that meets the Bloom
+  invariant, with the hash abstracted and one watched Bloom bit, and the bounded check had
+  reached step 17 of 40 after 32 minutes. The property is checked in every simulation run
+  by concurrent assertions.
+- The full design misses 575 MHz before placement by 186.9 ps at the slow corner (`make
+  synth`). The failing paths run from the initialisation walk's step counter through the
+  Bloom write select, one unbuffered gate that drives 33 loads (160 fF, 1.04 ns), to the
+  collision flags of the Bloom filter. Registering the Bloom write request is the planned
+  fix and is not made yet.
+- The full design has 1.4 million cells, dominated by the 16 entry-compare banks (390,000),
+  the bank dispatcher, whose 128 queue entries each carry the 310-bit key (365,000), the
+  64 CAM entries in flops (213,000) and the 32 H3 units (146,000), so it is laid out unit by
+  unit and at reduced sizes.
+- Release 1.0 is not declared. The layouts of the overflow CAM, the bank dispatcher, reorder
+  and resolve, the Bloom counters, the command front end and processor and the update engine
+  have not finished or not been run, the entry-compare layout missed hold twice, the full
+  design misses 575 MHz before placement, and the Bloom property is not decided. The
+  `VERSION` register already reads 1.0, the value the release will carry.
+- The entry-compare layout (`make pnr DESIGN_NAME=cza_entry_compare`) misses hold by 313 ps
+  at WC (250 ps in the first attempt), at the slot RAM write data. The update request drives
+  the macros' write data directly, the macros need 50 ps of hold, and the clock reaches them
+  about 350 ps late, so about 7,000 hold buffers were needed. One register stage for the
+  write data and address next to the macros is the planned fix. Positive setup slack was
+  reached in both attempts.
+- The gate-level `line_rate` runs on a 4/2/4 netlist (215,521 cells, shipped rows, Bloom
+  words and default sets, so every RAM is a macro). At 8/4/16 (379,382 cells) Verilator did
+  not finish building the cell-level netlist within an hour.
+- CI is too slow: about 80 minutes on eight cores against the half hour it aims at, and at
+  least 90 minutes estimated on two cores. Most of it is the sequential Verilator builds of
+  the ten testbench configurations, the 12,288-rule `line_rate` run (729 s), and the
+  latency proof at depth 75 (about 26 minutes on one core).
