@@ -105,10 +105,10 @@ cycle, and at depth 75 only keys accepted in the first cycles reach an age of 64
 CI (`.ci/run`) runs `make lint`, `make elab`, `make test`, `make coverage`, `make formal`
 and `make mutants`, and prints the time of each stage. On eight cores, with layout runs
 beside it, `make lint` took 108 s, `make elab` 97 s, `make test` 1,850 s and `make coverage`
-2 s. `make formal` (the three decided tasks) took about 26 minutes and `make mutants` 19
-minutes in runs made at the same time, so CI takes about 80 minutes, well past the half
-hour it aims at. Its stages used about three CPU-hours, so a two-core machine would need
-at least 90 minutes, close to the two-hour limit.
+2 s. `make formal` (the three decided tasks) took about 38 minutes, its longest task, and
+`make mutants` 19 minutes in runs made at the same time, so CI takes about 90 minutes, well
+past the half hour it aims at. Its stages used about three CPU-hours, so a two-core machine would need
+at least 100 minutes, close to the two-hour limit.
 
 `make test` builds each testbench configuration once, with line and branch coverage and
 the cover points, and runs every line of `dv/tests/tests.txt` and the two unit benches with
@@ -178,7 +178,7 @@ words and default sets, so every RAM is a macro.
 - The gate-level `line_rate` runs on a 4/2/4 netlist (215,521 cells, shipped rows, Bloom
   words and default sets, so every RAM is a macro). At 8/4/16 (379,382 cells) Verilator did
   not finish building the cell-level netlist within an hour.
-- CI is too slow: about 80 minutes on eight cores against the half hour it aims at, and at
-  least 90 minutes estimated on two cores. Most of it is the sequential Verilator builds of
+- CI is too slow: about 90 minutes on eight cores against the half hour it aims at, and at
+  least 100 minutes estimated on two cores. Most of it is the sequential Verilator builds of
   the ten testbench configurations, the 12,288-rule `line_rate` run (729 s), and the
-  latency proof at depth 75 (about 26 minutes on one core).
+  latency proof at depth 75 (about 38 minutes on one core of a loaded machine).
