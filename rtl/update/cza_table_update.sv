@@ -5,8 +5,7 @@ module cza_table_update
   parameter type bank_req_t = cza_bank_req_t,
   parameter type bank_rsp_t = cza_bank_rsp_t,
   localparam int unsigned BANKS = CFG.banks,
-  localparam int unsigned ROWS = CFG.rows,
-  localparam int unsigned DEPTH = CFG.relocation_depth
+  localparam int unsigned ROWS = CFG.rows
 ) (
   input  logic                             clk_i,
   input  logic                             rst_ni,
@@ -208,10 +207,8 @@ module cza_table_update
             access_answered <= '0;
             access_return <= ACCESS_WRITE;
             state <= TABLE_ACCESS;
-          end else if (DEPTH != 0) begin
-            state <= TABLE_RELOCATE;
           end else begin
-            state <= TABLE_IDLE;
+            state <= TABLE_RELOCATE;
           end
         end
 
@@ -262,9 +259,6 @@ module cza_table_update
       TABLE_ACCESS: begin
         done_o = access_complete && (access_return inside {ACCESS_WRITE, ACCESS_CLEAR});
         hit_o = 1'b1;
-      end
-      TABLE_PLACE: begin
-        done_o = (free_count[0] == '0) && (free_count[1] == '0) && (DEPTH == 0);
       end
       TABLE_RELOCATE: begin
         done_o = relocation_done && !relocation_found;
@@ -355,7 +349,7 @@ module cza_table_update
   );
 
   assign relocation_start = (state == TABLE_PLACE) && (free_count[0] == '0)
-                            && (free_count[1] == '0) && (DEPTH != 0);
+                            && (free_count[1] == '0);
 
   cza_relocation #(
     .CFG(CFG),
