@@ -190,10 +190,13 @@ reads the word picked by hash A in every tuple and reports a tuple as positive w
 three bits are set. It also computes the bucket pair of every tuple from hash B. It is a
 fixed two-cycle pipeline with no stall.
 
-The update engine writes the arrays through a masked write port. A write takes effect for
-every read started in a later cycle. When a read and a write meet on the same word of the
-same tuple in one cycle, the read data of the macro is undefined, so that tuple is reported
-positive for that key. A positive can only add a probe, never lose a rule.
+The update engine writes the arrays through a masked write port. The filter registers the
+write request, so the array is written in the cycle after the request, and every read that
+starts two or more cycles after the request sees the write. When a read and a write meet on
+the same word of the same tuple in one cycle, the read data of the macro is undefined, so
+that tuple is reported positive for that key. A read that starts in the cycle after a
+request therefore sees the new bits or reports the tuple positive. A positive can only add
+a probe, never lose a rule.
 
 Bank dispatcher
 ---------------

@@ -29,6 +29,9 @@ module cza_bloom_filter
   logic out_valid_q;
   key_tag_t read_tag_q;
   key_tag_t out_tag_q;
+  logic write_valid_q;
+  logic write_all_q;
+  write_t write_q;
   logic [ADDRESS_W-1:0] write_address;
   logic [TUPLES-1:0][ADDRESS_W-1:0] read_address;
   logic [TUPLES-1:0] write_select;
@@ -41,7 +44,24 @@ module cza_bloom_filter
   logic [TUPLES-1:0] positive;
   logic [TUPLES-1:0] positive_q;
 
-  assign write_address = ADDRESS_W'(write_i.word);
+  // the write request is registered to cut the fanout of its select into every tuple, so a read
+  // in the cycle after the request meets the write in the array and is forced positive
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_valid_q <= 1'b0;
+    end else begin
+      write_valid_q <= write_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (write_valid_i) begin
+      write_all_q <= write_all_i;
+      write_q <= write_i;
+    end
+  end
+
+  assign write_address = ADDRESS_W'(write_q.word);
 
   // word read per tuple
   for (genvar t = 0; t < TUPLES; t++) begin : g_tuple
@@ -49,7 +69,7 @@ module cza_bloom_filter
 
     assign index = cza_bloom_index(in_hash_i[t][HASH_A_W-1:0], WORDS);
     assign read_address[t] = ADDRESS_W'(index.word);
-    assign write_select[t] = write_valid_i && (write_all_i || (write_i.tuple == TUPLE_W'(t)));
+    assign write_select[t] = write_valid_q && (write_all_q || (write_q.tuple == TUPLE_W'(t)));
     assign collision[t] = in_valid_i && write_select[t] && (read_address[t] == write_address);
 
     cza_ram_1r1w #(
@@ -63,8 +83,8 @@ module cza_bloom_filter
       .read_data_o(read_word[t]),
       .write_i(write_select[t]),
       .write_address_i(write_address),
-      .write_data_i(write_i.data),
-      .write_mask_i(write_i.mask)
+      .write_data_i(write_q.data),
+      .write_mask_i(write_q.mask)
     );
 
     always_ff @(posedge clk_i) begin
