@@ -46,14 +46,6 @@ module cza_bloom_filter
 
   // the write request is registered to cut the fanout of its select into every tuple, so a read
   // in the cycle after the request meets the write in the array and is forced positive
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_valid_q <= 1'b0;
-    end else begin
-      write_valid_q <= write_valid_i;
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     if (write_valid_i) begin
       write_all_q <= write_all_i;
@@ -102,9 +94,11 @@ module cza_bloom_filter
   // valid
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      write_valid_q <= 1'b0;
       read_valid_q <= 1'b0;
       out_valid_q <= 1'b0;
     end else begin
+      write_valid_q <= write_valid_i;
       read_valid_q <= in_valid_i;
       out_valid_q <= read_valid_q;
     end
