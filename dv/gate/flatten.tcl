@@ -9,6 +9,8 @@ yosys read_verilog -lib dv/gate/fakeram7_256x256.v dv/gate/fakeregfile_128x64.v
 yosys read_verilog $::env(GATE_NETLIST)
 yosys hierarchy -check -top cza_gate_top
 
+# the flow's hierarchical synthesis marks every module keep_hierarchy, which flatten obeys
+yosys setattr -mod -unset keep_hierarchy *
 yosys flatten -noscopeinfo
 yosys opt_clean
 
