@@ -1,28 +1,36 @@
 [tasks]
-generation lookup
-bloom load
-bloom_cover load
-order lookup
-latency lookup
+generation lookup bmc
+bloom load bmc
+bloom_cover load cover
+bloom_datapath datapath prove
+bloom_datapath_cover datapath cover
+order lookup bmc
+latency lookup bmc
 
 [options]
-~bloom_cover: mode bmc
-bloom_cover: mode cover
+bmc: mode bmc
+cover: mode cover
+prove: mode prove
 multiclock off
 generation: depth 24
 bloom: depth 40
 bloom_cover: depth 45
+bloom_datapath: depth 3
+bloom_datapath_cover: depth 16
 order: depth 30
 latency: depth 75
 
 [engines]
 lookup: smtbmc bitwuzla
 load: smtbmc yices
+datapath: smtbmc yices
 
 [script]
 generation: read_slang -D SYNTHESIS -D CZA_PROVE_GENERATION -f files.f --top cza_formal_harness
 bloom: read_slang -D SYNTHESIS -D CZA_PROVE_BLOOM -f files.f --top cza_bloom_harness
 bloom_cover: read_slang -D SYNTHESIS -D CZA_COVER_BLOOM -f files.f --top cza_bloom_harness
+bloom_datapath: read_slang -D SYNTHESIS -f files.f --top cza_bloom_datapath_harness
+bloom_datapath_cover: read_slang -D SYNTHESIS -D CZA_COVER_BLOOM -f files.f --top cza_bloom_datapath_harness
 order: read_slang -D SYNTHESIS -D CZA_PROVE_ORDER -f files.f --top cza_formal_harness
 latency: read_slang -D SYNTHESIS -D CZA_PROVE_LATENCY -D CZA_FORMAL_READY -D CZA_FORMAL_WORST -f files.f --top cza_formal_harness
 lookup: prep -top cza_formal_harness
@@ -36,6 +44,7 @@ load: cutpoint w:u_update_engine.cmd_valid w:u_update_engine.cmd w:u_update_engi
 load: cutpoint w:u_update_engine.init_busy w:u_update_engine.init_bloom_valid
 load: cutpoint w:u_update_engine.counter_clear_valid w:u_update_engine.init_default_valid
 load: cutpoint w:u_update_engine.u_processor.u_table_update.hash
+datapath: prep -top cza_bloom_datapath_harness
 memory_map
 opt -fast
 splitcells

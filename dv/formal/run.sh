@@ -4,7 +4,7 @@ set -euo pipefail
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../.." && pwd)
 out=$root/build/formal
 limit=${FORMAL_TIMEOUT:-3600}
-tasks=${FORMAL_TASKS:-bloom bloom_cover latency generation order}
+tasks=${FORMAL_TASKS:-bloom bloom_cover latency generation order bloom_datapath bloom_datapath_cover}
 jobs=${FORMAL_JOBS:-$(nproc)}
 export TMPDIR=/tmp
 
@@ -16,12 +16,15 @@ cd "$root"
   grep -v '^\s*$' rtl/cza_acl.f
   echo dv/formal/cza_formal_harness.sv
   echo dv/formal/cza_bloom_harness.sv
+  echo dv/formal/cza_bloom_datapath_harness.sv
 } | sed "s|^|$root/|" >"$out/files.f"
 
 declare -A title=(
   [generation]="probe_generation"
   [bloom]="bloom_no_false_negative"
   [bloom_cover]="bloom_check_reached"
+  [bloom_datapath]="bloom_datapath_no_negative"
+  [bloom_datapath_cover]="bloom_datapath_reached"
   [order]="one_result_in_order"
   [latency]="latency_bound_64"
 )
@@ -73,7 +76,7 @@ for task in $tasks; do
     mode=$(awk '$1 == "mode" {print $2; exit}' "$work/config.sby")
     depth=$(awk '$1 == "depth" {print $2; exit}' "$work/config.sby")
     case $mode in
-      prove) bound=induction ;;
+      prove) bound="k=${depth:-20}" ;;
       cover) bound="depth ${depth:-20}" ;;
       *) bound="depth ${depth:-20}" ;;
     esac
