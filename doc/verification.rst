@@ -175,3 +175,61 @@ test                       stimulus and checks
                            in the command FIFO, results keep flowing, and the responses
                            then arrive in command order.
 =========================  ==============================================================
+
+Bloom prefilter proof
+=====================
+
+The no-negative property of the prefilter is split at the counter operation interface of
+``cza_bloom_counters``. The counters and the Bloom filter are proved together, unbounded,
+against a contract on the operations they receive. That the update engine meets the
+contract is checked at protocol level by the message model and, on the RTL, only by the
+bounded ``bloom_no_false_negative`` task, which is not decided.
+
+The contract counts, for every Bloom bit, the live entries that name it. An entry is live
+from the cycle after its increment is done (``op_done_o``) until the cycle in which its
+decrement is taken. A decrement is taken only while every watched bit it names has a live
+entry. The update engine is expected to keep a slot that keys of a needed generation can
+reach inside this window, with the index of the stored key.
+
+``cza_bloom_datapath_harness`` connects both units as the update engine does and drives
+their operation and lookup inputs freely.
+
+=======================  ================================================================
+item                     harness setting
+=======================  ================================================================
+build                    proof build (4 tuples, 8 Bloom words), 64 bits per word, 4-bit
+                         counters saturating at 15, the write request registered in the
+                         filter
+operations               any tuple, word and three distinct bit positions, increment or
+                         decrement, at any cycle the counters accept one
+lookups                  any hash in every tuple, at any cycle
+watched index            bits 0, 1 and 2 of word 0 of tuple 0 (hash A of zero)
+start                    pipelines after reset, any array contents in which each watched
+                         counter is saturated or at least its live count and each watched
+                         bit is set where its counter is not zero
+left out                 the initialisation walk (counter clears and all-tuple writes)
+=======================  ================================================================
+
+The checked property is that a lookup of the watched index started while all three of its
+bits are live is reported positive two cycles later. Both units treat every tuple, word and
+bit position alike, and the operations range over all of them, so the watched index stands
+for every index. The live count sticks at 16 and the harness then expects the counter to be
+saturated, which keeps the state finite without bounding the number of entries.
+
+The proof is by k-induction at depth 3 (``bloom_datapath_no_negative``, smtbmc with
+yices). It is inductive with these invariants, asserted in every cycle: the counter after
+the operation under way is saturated or at least the live count after that operation, a
+non-zero counter leaves its bit set once the Bloom writes already issued have landed, a
+live bit is set once the request registered in the filter has landed, the counter word
+read and held by the operation matches the array at the watched bit, and the counter and
+mask computed for a watched bit follow the saturating rule. The cover task
+``bloom_datapath_reached`` (depth 16) reaches a checked lookup with one live entry, a
+checked lookup that meets a write, an increment to 15, a decrement of a saturated counter
+and a decrement from 1.
+
+Three deliberate faults were tried on a copy of the units with the same harness in bounded
+runs. Without the forced positive on a collision, or with the collision compare on the
+request before its register, the lookup property fails at step 10. A decrement that clears
+the bit at 2 instead of 1 fails the lookup property at step 11 with the invariants left
+out. A saturated counter that is decremented fails the invariant on the computed counter
+at step 6.

@@ -1,8 +1,7 @@
 module cza_bloom_datapath_harness
   import cza_pkg::*;
 #(
-  parameter int unsigned TUPLES = 2,
-  parameter int unsigned WORDS = 2
+  parameter cza_cfg_t CFG = CZA_CFG_PROOF
 ) (
   input  logic                              clk_i,
   input  logic                              rst_ni,
@@ -11,19 +10,11 @@ module cza_bloom_datapath_harness
   input  logic [TUPLE_W-1:0]                op_tuple_i,
   input  cza_bloom_index_t                  op_index_i,
   input  logic                              read_valid_i,
-  input  logic [TUPLES-1:0][HASH_W-1:0]     read_hash_i
+  input  logic [CFG.tuples-1:0][HASH_W-1:0] read_hash_i
 );
 
-  function automatic cza_cfg_t unit_cfg();
-    cza_cfg_t cfg;
-    cfg = CZA_CFG_PROOF;
-    cfg.tuples = TUPLES;
-    cfg.bloom_words = WORDS;
-    return cfg;
-  endfunction
-
-  localparam cza_cfg_t CFG = unit_cfg();
-  localparam int unsigned ADDRESS_W = cza_clog2(WORDS);
+  localparam int unsigned TUPLES = CFG.tuples;
+  localparam int unsigned WORDS = CFG.bloom_words;
   localparam int unsigned LIVE_W = 5;
   localparam logic [LIVE_W-1:0] MANY = LIVE_W'(16);
 
@@ -133,23 +124,13 @@ module cza_bloom_datapath_harness
     end
   endfunction
 
-  // array words
-  logic [BLOOM_BITS-1:0] bloom_word [TUPLES][WORDS];
-  logic [BLOOM_BITS*COUNTER_W-1:0] counter_word [TUPLES][WORDS];
-
-  for (genvar t = 0; t < TUPLES; t++) begin : g_array_tuple
-    for (genvar w = 0; w < WORDS; w++) begin : g_array_word
-      assign bloom_word[t][w] = u_bloom_filter.g_tuple[t].u_bloom_ram.g_model.memory[w];
-      assign counter_word[t][w] = u_counters.g_tuple[t].u_counters.g_model.memory[w];
-    end
-  end
-
+  // watched words
   logic [BLOOM_BITS-1:0] watched_bloom_word;
   logic [BLOOM_BITS*COUNTER_W-1:0] watched_counter_word;
   logic [BLOOM_BITS*COUNTER_W-1:0] watched_read_word;
 
-  assign watched_bloom_word = bloom_word[0][0];
-  assign watched_counter_word = counter_word[0][0];
+  assign watched_bloom_word = u_bloom_filter.g_tuple[0].u_bloom_ram.g_model.memory[0];
+  assign watched_counter_word = u_counters.g_tuple[0].u_counters.g_model.memory[0];
   assign watched_read_word = u_counters.read_data[0];
 
   // write request registered in the filter
@@ -305,7 +286,7 @@ module cza_bloom_datapath_harness
 
   // A read of the watched index started while all three bits are live is reported positive.
   // The prove task closes this by k-induction, so it holds in every reachable cycle of this
-  // 2-tuple, 2-word build, with no depth limit. When an entry is live is the update engine's
+  // build, with no depth limit. When an entry is live is the update engine's
   // side of the contract, and it is not checked here.
   always_comb begin
     if (started_q && rst_ni) begin
