@@ -170,8 +170,8 @@ module cza_bloom_datapath_harness
   end
 
   // Each watched bit keeps the number of live entries that name it. An entry is live from the
-  // cycle after its increment is done until its decrement is taken. The count sticks at 16,
-  // where the counter must already be saturated, so a decrement there changes nothing.
+  // cycle after its increment is done until its decrement is taken. A count of 16 stands for
+  // 16 or more and no longer moves, because the counter must then be saturated.
   logic [2:0][LIVE_W-1:0] live_q;
   logic [2:0] live;
 

@@ -88,7 +88,7 @@ Each of these runs in the top-level tests of `make test` at the shipped build un
 | lint (Verilator -Wall, slang), shipped build, range ends, middle and proof build | clean | clean | `make lint` |
 | elaboration (latch, loop, undriven, multiple drivers, reset values) | none | none | `make elab` |
 | probe generation, exactly once in order, 64-cycle latency (proof size) | proved | bounded proofs, depths 24, 30 and 75 | `make formal` |
-| Bloom no-negative property (proof size) | proved | not decided | `make formal` |
+| Bloom no-negative property (proof size) | proved | counters and filter proved by k-induction (depth 3, 15 s) against the live-entry contract, update engine's side not decided (bounded check) | `make formal` (`bloom_datapath_no_negative`, `bloom_no_false_negative`) |
 | Murphi models of the update protocol | no error | no error, 3.1 million and 71,000 states (not rerun) | `make model` |
 | full design, ASAP7, 575 MHz, slow corner, before placement | no negative slack | 1,414,052 cells, 196 macros (162 fakeram7_256x256, 34 fakeregfile_128x64), 656,369 um2, worst slack -186.9 ps, total -5,571 ps | `make synth` |
 | gate-level `line_rate` (+RULES=64) on the synthesized 4/2/4 netlist | pass | pass, 1.000 keys/clock, 17 cycles | `make gate-sim` |
@@ -116,6 +116,8 @@ assertions on and random initial state. It ends with a line `N passed, N failed`
 `make coverage` merges the data of the last `make test` and checks it against the targets,
 with the exclusions listed in `dv/coverage/exclusions.txt`. CI runs `make formal` on the
 three decided properties only (`FORMAL_TASKS`), because the Bloom property is not decided.
+The two Bloom datapath tasks, `bloom_datapath_no_negative` (15 s) and
+`bloom_datapath_reached` (21 s), are decided and are not yet in that list.
 
 The mutant table `dv/mutants/mutants.tsv` holds 30 deliberate test bugs, drawn once by
 `dv/mutants/draw.py`, each applied to a copy of the tree and run against the test the table
@@ -150,11 +152,16 @@ words and default sets, so every RAM is a macro.
 - The tables hold 14,179 random rules before the first FULL, not 16,384 (`make test`,
   `capacity`): two-choice buckets of two slots fill to about 89.7 percent at best.
 - Relocation moves only committed entries, so a large rule set must be committed in parts.
-- The Bloom no-negative property is not decided, so `make formal` with all tasks fails and CI
-  runs the other three. The harness starts from any table state that meets the Bloom
+- The Bloom no-negative property is decided only for the Bloom counters and filter, which
+  are proved by k-induction against a contract on their counter operations (see the
+  verification document, *Bloom prefilter proof*). That the update engine keeps every visible
+  slot inside its entry's live window is checked on the RTL only by the bounded
+  `bloom_no_false_negative` task, which is not decided, so `make formal` with all tasks fails
+  and CI leaves that task out. Its harness starts from any table state that meets the Bloom
   invariant, with the hash abstracted and one watched Bloom bit, and the bounded check had
-  reached step 17 of 40 after 32 minutes. The property is checked in every simulation run
-  by concurrent assertions.
+  reached step 17 of 40 after 32 minutes. The protocol side is also checked by the Murphi
+  message model, and the property is checked in every simulation run by concurrent
+  assertions.
 - The full design misses 575 MHz before placement by 186.9 ps at the slow corner (`make
   synth`). The failing paths run from the initialisation walk's step counter through the
   Bloom write select, one unbuffered gate that drives 33 loads (160 fF, 1.04 ns), to the
