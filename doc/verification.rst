@@ -187,8 +187,7 @@ bounded ``bloom_no_false_negative`` task, which is not decided.
 
 The contract counts, for every Bloom bit, the live entries that name it. An entry is live
 from the cycle after its increment is done (``op_done_o``) until the cycle in which its
-decrement is taken. A decrement is taken only while every watched bit it names has a live
-entry. The update engine is expected to keep a slot that keys of a needed generation can
+decrement is taken. A decrement is taken only while each bit it names has a live entry. The update engine is expected to keep a slot that keys of a needed generation can
 reach inside this window, with the index of the stored key.
 
 ``cza_bloom_datapath_harness`` connects both units as the update engine does and drives
@@ -197,9 +196,9 @@ their operation and lookup inputs freely.
 =======================  ================================================================
 item                     harness setting
 =======================  ================================================================
-build                    proof build (4 tuples, 8 Bloom words), 64 bits per word, 4-bit
-                         counters saturating at 15, the write request registered in the
-                         filter
+build                    proof build (4 tuples, 8 Bloom words) and shipped build (32
+                         tuples, 128 Bloom words), 64 bits per word, 4-bit counters
+                         saturating at 15, the write request registered in the filter
 operations               any tuple, word and three distinct bit positions, increment or
                          decrement, at any cycle the counters accept one
 lookups                  any hash in every tuple, at any cycle
@@ -216,20 +215,26 @@ bit position alike, and the operations range over all of them, so the watched in
 for every index. The live count sticks at 16 and the harness then expects the counter to be
 saturated, which keeps the state finite without bounding the number of entries.
 
-The proof is by k-induction at depth 3 (``bloom_datapath_no_negative``, smtbmc with
-yices). It is inductive with these invariants, asserted in every cycle: the counter after
-the operation under way is saturated or at least the live count after that operation, a
-non-zero counter leaves its bit set once the Bloom writes already issued have landed, a
-live bit is set once the request registered in the filter has landed, the counter word
-read and held by the operation matches the array at the watched bit, and the counter and
-mask computed for a watched bit follow the saturating rule. The cover task
+The proof is by k-induction at depth 3 with smtbmc and yices, at the proof build
+(``bloom_datapath_no_negative``) and at the shipped build (``bloom_datapath_shipped``).
+The induction closes with these invariants, each asserted in every cycle for every watched
+bit:
+
+* After the operation under way, the counter is saturated or at least the live count.
+* A non-zero counter leaves the bit set once the Bloom writes already issued have landed.
+* A live bit is set once the request registered in the filter has landed.
+* The counter word that the operation has read and holds matches the array at the bit.
+* The counter and mask computed for the bit follow the saturating rule.
+* The held operation names a tuple and word in range and three distinct positions.
+
+The cover task
 ``bloom_datapath_reached`` (depth 16) reaches a checked lookup with one live entry, a
 checked lookup that meets a write, an increment to 15, a decrement of a saturated counter
 and a decrement from 1.
 
-Three deliberate faults were tried on a copy of the units with the same harness in bounded
-runs. Without the forced positive on a collision, or with the collision compare on the
-request before its register, the lookup property fails at step 10. A decrement that clears
+Four deliberate faults were tried at the proof build on a copy of the units with the same
+harness in bounded runs. Without the forced positive on a collision, or with the collision
+compare on the request before its register, the lookup property fails at step 10. A decrement that clears
 the bit at 2 instead of 1 fails the lookup property at step 11 with the invariants left
 out. A saturated counter that is decremented fails the invariant on the computed counter
 at step 6.

@@ -285,9 +285,9 @@ module cza_bloom_datapath_harness
   end
 
   // A read of the watched index started while all three bits are live is reported positive.
-  // The prove task closes this by k-induction, so it holds in every reachable cycle of this
-  // build, with no depth limit. When an entry is live is the update engine's
-  // side of the contract, and it is not checked here.
+  // The prove tasks close this by k-induction, so it holds in every reachable cycle of the
+  // proof and shipped builds, with no depth limit. When an entry is live is the update
+  // engine's side of the contract, and it is not checked here.
   always_comb begin
     if (started_q && rst_ni) begin
 `ifndef CZA_COVER_BLOOM

@@ -4,6 +4,7 @@ bloom load bmc
 bloom_cover load cover
 bloom_datapath datapath prove
 bloom_datapath_cover datapath cover
+bloom_datapath_shipped datapath prove
 order lookup bmc
 latency lookup bmc
 
@@ -17,6 +18,7 @@ bloom: depth 40
 bloom_cover: depth 45
 bloom_datapath: depth 3
 bloom_datapath_cover: depth 16
+bloom_datapath_shipped: depth 3
 order: depth 30
 latency: depth 75
 
@@ -31,6 +33,7 @@ bloom: read_slang -D SYNTHESIS -D CZA_PROVE_BLOOM -f files.f --top cza_bloom_har
 bloom_cover: read_slang -D SYNTHESIS -D CZA_COVER_BLOOM -f files.f --top cza_bloom_harness
 bloom_datapath: read_slang -D SYNTHESIS -f files.f --top cza_bloom_datapath_harness
 bloom_datapath_cover: read_slang -D SYNTHESIS -D CZA_COVER_BLOOM -f files.f --top cza_bloom_datapath_harness
+bloom_datapath_shipped: read_slang -D SYNTHESIS -f files.f --top cza_bloom_datapath_harness -G CFG=cza_pkg::CZA_CFG_SHIPPED
 order: read_slang -D SYNTHESIS -D CZA_PROVE_ORDER -f files.f --top cza_formal_harness
 latency: read_slang -D SYNTHESIS -D CZA_PROVE_LATENCY -D CZA_FORMAL_READY -D CZA_FORMAL_WORST -f files.f --top cza_formal_harness
 lookup: prep -top cza_formal_harness

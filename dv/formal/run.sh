@@ -4,7 +4,7 @@ set -euo pipefail
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../.." && pwd)
 out=$root/build/formal
 limit=${FORMAL_TIMEOUT:-3600}
-tasks=${FORMAL_TASKS:-bloom bloom_cover latency generation order bloom_datapath bloom_datapath_cover}
+tasks=${FORMAL_TASKS:-bloom bloom_cover latency generation order bloom_datapath_shipped bloom_datapath bloom_datapath_cover}
 jobs=${FORMAL_JOBS:-$(nproc)}
 export TMPDIR=/tmp
 
@@ -25,6 +25,7 @@ declare -A title=(
   [bloom_cover]="bloom_check_reached"
   [bloom_datapath]="bloom_datapath_no_negative"
   [bloom_datapath_cover]="bloom_datapath_reached"
+  [bloom_datapath_shipped]="bloom_datapath_shipped"
   [order]="one_result_in_order"
   [latency]="latency_bound_64"
 )
