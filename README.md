@@ -88,7 +88,7 @@ Each of these runs in the top-level tests of `make test` at the shipped build un
 | lint (Verilator -Wall, slang), shipped build, range ends, middle and proof build | clean | clean | `make lint` |
 | elaboration (latch, loop, undriven, multiple drivers, reset values) | none | none | `make elab` |
 | probe generation, exactly once in order, 64-cycle latency (proof size) | proved | bounded proofs, depths 24, 30 and 75 | `make formal` |
-| Bloom no-negative property (proof size) | proved | counters and filter proved by k-induction (depth 3, 15 s) against the live-entry contract, update engine's side not decided (bounded check) | `make formal` (`bloom_datapath_no_negative`, `bloom_no_false_negative`) |
+| Bloom no-negative property (proof size) | proved | counters and filter proved by k-induction (depth 3) against the live-entry contract at the proof build (15 s) and the shipped build (500 s), update engine's side not decided (bounded check) | `make formal` (`bloom_datapath_no_negative`, `bloom_datapath_shipped`, `bloom_no_false_negative`) |
 | Murphi models of the update protocol | no error | no error, 3.1 million and 71,000 states (not rerun) | `make model` |
 | full design, ASAP7, 575 MHz, slow corner, before placement | no negative slack | 1,414,052 cells, 196 macros (162 fakeram7_256x256, 34 fakeregfile_128x64), 656,369 um2, worst slack -186.9 ps, total -5,571 ps | `make synth` |
 | gate-level `line_rate` (+RULES=64) on the synthesized 4/2/4 netlist | pass | pass, 1.000 keys/clock, 17 cycles | `make gate-sim` |
@@ -116,8 +116,9 @@ assertions on and random initial state. It ends with a line `N passed, N failed`
 `make coverage` merges the data of the last `make test` and checks it against the targets,
 with the exclusions listed in `dv/coverage/exclusions.txt`. CI runs `make formal` on the
 three decided properties only (`FORMAL_TASKS`), because the Bloom property is not decided.
-The two Bloom datapath tasks, `bloom_datapath_no_negative` (15 s) and
-`bloom_datapath_reached` (21 s), are decided and are not yet in that list.
+The three Bloom datapath tasks, `bloom_datapath_no_negative` (15 s),
+`bloom_datapath_reached` (21 s) and `bloom_datapath_shipped` (500 s, 1.5 GB), are decided
+and are not yet in that list.
 
 The mutant table `dv/mutants/mutants.tsv` holds 30 deliberate test bugs, drawn once by
 `dv/mutants/draw.py`, each applied to a copy of the tree and run against the test the table
