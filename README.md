@@ -117,7 +117,7 @@ assertions on and random initial state. It ends with a line `N passed, N failed`
 with the exclusions listed in `dv/coverage/exclusions.txt`. CI runs `make formal` on the
 three decided properties only (`FORMAL_TASKS`), because the Bloom property is not decided.
 The three Bloom datapath tasks, `bloom_datapath_no_negative` (15 s),
-`bloom_datapath_reached` (21 s) and `bloom_datapath_shipped` (500 s, 1.5 GB), are decided
+`bloom_datapath_reached` (21 s) and `bloom_datapath_shipped` (500 s, 2 GB peak in Yosys), are decided
 and are not yet in that list.
 
 The mutant table `dv/mutants/mutants.tsv` holds 30 deliberate test bugs, drawn once by
