@@ -159,8 +159,10 @@ words and default sets, so every RAM is a macro.
   slot inside its entry's live window is checked on the RTL only by the bounded
   `bloom_no_false_negative` task, which is not decided, so `make formal` with all tasks fails
   and CI leaves that task out. Its harness starts from any table state that meets the Bloom
-  invariant, with the hash abstracted and one watched Bloom bit, and the bounded check had
-  reached step 17 of 40 after 32 minutes. The protocol side is also checked by the Murphi
+  invariant, with the hash abstracted and one watched Bloom bit. The bounded check had
+  reached step 17 of 40 after 32 minutes, and on the RTL with the registered write request
+  it found no failure up to step 15 and was stopped at step 16 after 45 minutes, beside
+  synthesis runs. The protocol side is also checked by the Murphi
   message model, and the property is checked in every simulation run by concurrent
   assertions.
 - The full design misses 575 MHz before placement by 186.9 ps at the slow corner (`make
