@@ -92,6 +92,13 @@ waiting returns zero and pops nothing. ``STICKY`` bits are set by the events nam
 cleared by writing one. The counters from ``KEYS`` to ``ERRORS`` are 32 bits wide, wrap and
 are cleared by reset.
 
+``STATE[3]`` reads one while any command is outstanding: a word waits in the command FIFO,
+the parser holds part or all of a command, a command executes, or cleanup runs. A command
+held back by a full response FIFO therefore keeps it at one, and software can poll it for
+zero to learn that every command written so far has its response in the response FIFO.
+``STATE[2]`` reads one from the cycle in which the processor takes a commit until its
+cleanup has finished. A commit still in the command FIFO shows only in ``STATE[3]``.
+
 Commands
 ========
 

@@ -330,7 +330,7 @@ module cza_cmd_frontend
         read_data[0] = status_i.init_busy;
         read_data[1] = status_i.generation;
         read_data[2] = status_i.commit_pending;
-        read_data[3] = status_i.processor_busy;
+        read_data[3] = status_i.processor_busy || !cmd_empty || (parse_state_q != PARSE_IDLE);
         read_data[31:16] = status_i.init_progress;
       end
       READ_STICKY: read_data = {30'b0, framing_q, overflow_q};
