@@ -31,8 +31,9 @@ endfunction
 // values after reset with no command and no key
 function void register_table();
   registers.delete();
-  register_add("ID", 'h000, ID_VALUE);
-  register_add("VERSION", 'h004, VERSION_VALUE);
+  // literals from the register map, so that a package constant that drifts from it is caught
+  register_add("ID", 'h000, 32'h435a_4143);
+  register_add("VERSION", 'h004, 32'h0001_0000);
   register_add("CONFIG0", 'h008, {8'(CFG.relocation_depth), 8'(CAM_ENTRIES), 8'(BANKS), 8'(TUPLES)});
   register_add("CONFIG1", 'h00c, {8'(CFG.queue_depth), 8'(CFG.bloom_words), 16'(CFG.rows)});
   register_add("STATE", 'h010, {16'(register_walk()), 16'd0});
