@@ -501,7 +501,7 @@ module cza_tb_top #(
         end
         default: ;
       endcase
-      records = command.opcode inside {OPCODE_ADD, OPCODE_ADD_TERNARY, OPCODE_DELETE, OPCODE_SET_DEFAULT};
+      records = command.opcode inside {OPCODE_ADD, OPCODE_ADD_TERNARY, OPCODE_DELETE, OPCODE_DELETE_TERNARY, OPCODE_SET_DEFAULT};
       if (records && touched >= CFG.touched_records) return int'(STATUS_TRANSACTION_FULL);
       case (command.opcode)
         OPCODE_ADD, OPCODE_ADD_TERNARY: return -1;
