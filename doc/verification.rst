@@ -174,4 +174,24 @@ test                       stimulus and checks
                            reading a response. ``RSP_LEVEL`` stays at 16 with commands left
                            in the command FIFO, results keep flowing, and the responses
                            then arrive in command order.
+``state_backlog``          Holds the processor on a full response FIFO with staging
+                           commands and then a commit queued behind it, under a key
+                           stream. STATE bits 0 and 1, the walk progress, ``RSP_LEVEL``,
+                           ``CMD_FREE``, ``COMMANDS`` and the occupancy registers must not
+                           move while the commands wait, and STATE reads idle after the
+                           drain. STATE bit 3, and bit 2 with the commit queued, are
+                           printed and not checked, because the register map does not say
+                           whether a processor stopped by a full response FIFO is busy or
+                           whether a queued commit is pending.
+``soak``                   A seeded stream of every command kind, malformed and cut-short
+                           commands included, under a key stream with gaps, withdrawn
+                           offers and output stalls, with one reset in an open
+                           transaction. Crowded buckets force relocations, CAM placement
+                           and FULL, and tuples are emptied and given new shapes. CAM
+                           placement is checked against the lowest free entry, delete
+                           locations against the rule's buckets, and the occupancy,
+                           command and sticky registers at quiet points. A result or
+                           response that does not arrive in time fails the test, and so
+                           does a run in which no delete met a moved entry.
+                           ``+SEED`` and ``+STEPS`` set the stream.
 =========================  ==============================================================

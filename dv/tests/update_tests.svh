@@ -1,3 +1,5 @@
 `include "test_cleanup_completion.svh"
 `include "test_ternary_index.svh"
 `include "test_cam_occupancy.svh"
+`include "test_state_backlog.svh"
+`include "test_soak.svh"
