@@ -178,11 +178,9 @@ test                       stimulus and checks
                            commands and then a commit queued behind it, under a key
                            stream. STATE bits 0 and 1, the walk progress, ``RSP_LEVEL``,
                            ``CMD_FREE``, ``COMMANDS`` and the occupancy registers must not
-                           move while the commands wait, and STATE reads idle after the
-                           drain. STATE bit 3, and bit 2 with the commit queued, are
-                           printed and not checked, because the register map does not say
-                           whether a processor stopped by a full response FIFO is busy or
-                           whether a queued commit is pending.
+                           move while the commands wait, STATE bit 3 must read busy and
+                           bit 2 clear, also with the commit queued, and STATE reads idle
+                           after the drain.
 ``soak``                   A seeded stream of every command kind, malformed and cut-short
                            commands included, under a key stream with gaps, withdrawn
                            offers and output stalls, with one reset in an open

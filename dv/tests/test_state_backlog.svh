@@ -30,9 +30,8 @@ task state_backlog_write(tb_command command);
   outstanding.push_back(command);
 endtask
 
-// The register map leaves STATE[3] open while a full response FIFO holds the processor, and STATE[2] while a
-// commit waits in the command FIFO, so both are printed and not checked.
-task state_backlog_hold(bit generation, bit commit_queued, string when, int unsigned responses);
+// a held command keeps STATE[3] set, and a commit not yet taken from the command fifo leaves STATE[2] clear
+task state_backlog_hold(bit generation, string when, int unsigned responses);
   logic [31:0] state;
   logic [31:0] free;
   logic [31:0] free_later;
@@ -48,7 +47,8 @@ task state_backlog_hold(bit generation, bit commit_queued, string when, int unsi
     state_backlog_read(generation, when, state);
     seen_busy[state[3]]++;
     seen_pending[state[2]]++;
-    if (!commit_queued && state[2]) tb_error($sformatf("%s: STATE 0x%08h shows a commit pending with none written", when, state));
+    if (!state[3]) tb_error($sformatf("%s: STATE 0x%08h shows the processor idle with commands waiting", when, state));
+    if (state[2]) tb_error($sformatf("%s: STATE 0x%08h shows a commit pending before the processor took one", when, state));
     repeat ($urandom_range(5, 25)) @(posedge vif.clk);
   end
   $display("[%0d] %s: STATE[3] read 1 in %0d and 0 in %0d of 24 reads, STATE[2] read 1 in %0d and 0 in %0d", cycle, when,
@@ -106,13 +106,13 @@ task test_state_backlog();
   state_backlog_write(cmd_delete(rule.tuple, key_for_rule(rule), rule.rule_id));
   state_backlog_write(cmd_add_ternary(random_key(8), random_key(8), 16'd700, ACTION_DENY, 20'(hitless_rule_id())));
   repeat (200) @(posedge vif.clk);
-  state_backlog_hold(generation, 1'b0, "staging commands waiting", responses);
+  state_backlog_hold(generation, "staging commands waiting", responses);
 
   // commit and status behind them
   state_backlog_write(cmd_commit());
   state_backlog_write(cmd_status());
   repeat (200) @(posedge vif.clk);
-  state_backlog_hold(generation, 1'b1, "commit waiting", responses);
+  state_backlog_hold(generation, "commit waiting", responses);
 
   // drain back to idle
   rsp_drain();
