@@ -77,8 +77,9 @@ written.
      - The proof build has four default sets and eight Bloom words, and the proof harness
        may drive the command processor's own interface.
      - ``make formal``: three properties pass as bounded proofs at depths 24, 30 and 75. The
-       Bloom property's harness starts the update engine from any table state that meets the
-       Bloom invariant and drives its command interface, and that check is not yet decided
+       Bloom counters and filter are proved by k-induction against their live-entry contract
+       at the proof and shipped builds. The update engine's side of the Bloom property, whose
+       harness starts from any table state that meets the Bloom invariant, is not decided
    * - R10
      - Each Bloom positive costs two bucket reads, so a naive count of no-match reads
        exceeds 2 percent once true hits are common.
