@@ -3,22 +3,30 @@ TOP := cza_acl_top
 FILES := rtl/cza_acl.f
 export TMPDIR := /tmp
 
-.PHONY: lint test elab coverage mutants model formal synth pnr gates gate-synth gate-sim gate-reset clean
+.PHONY: lint lint-shipped test elab coverage mutants model formal synth pnr gates gate-synth gate-sim gate-reset clean
 
 # the shipped build, then the ends of the parameter ranges and the proof build
 RANGES := 8,4,16 32,4,16 8,16,64 24,12,32 4,2,4
 
+# the shipped build and each range lint as their own targets, so they run side by side
+LINT_JOBS ?= $(shell nproc)
+comma := ,
+LINT_TARGETS := lint-shipped $(addprefix lint-range-,$(subst $(comma),_,$(RANGES)))
+
 lint:
+	@$(MAKE) --no-print-directory -j $(LINT_JOBS) -O $(LINT_TARGETS)
+
+lint-shipped:
 	verilator --lint-only -Wall lint/verilator.vlt -f $(FILES) --top-module $(TOP)
 	slang -q -f $(FILES) --top $(TOP)
-	for range in $(RANGES); do \
-	  IFS=, read -r tuples banks cam <<< "$$range"; \
-	  echo "lint at $$tuples tuples, $$banks banks, $$cam CAM entries"; \
-	  verilator --lint-only -Wall lint/verilator.vlt -f $(FILES) lint/cza_lint_top.sv \
-	    --top-module cza_lint_top -GTUPLES=$$tuples -GBANKS=$$banks -GCAM_ENTRIES=$$cam || exit 1; \
-	  slang -q -f $(FILES) lint/cza_lint_top.sv --top cza_lint_top \
-	    -G TUPLES=$$tuples -G BANKS=$$banks -G CAM_ENTRIES=$$cam || exit 1; \
-	done
+
+lint-range-%:
+	@IFS=_ read -r tuples banks cam <<< "$*"; \
+	echo "lint at $$tuples tuples, $$banks banks, $$cam CAM entries"; \
+	verilator --lint-only -Wall lint/verilator.vlt -f $(FILES) lint/cza_lint_top.sv \
+	  --top-module cza_lint_top -GTUPLES=$$tuples -GBANKS=$$banks -GCAM_ENTRIES=$$cam && \
+	slang -q -f $(FILES) lint/cza_lint_top.sv --top cza_lint_top \
+	  -G TUPLES=$$tuples -G BANKS=$$banks -G CAM_ENTRIES=$$cam
 
 test:
 	COVERAGE=1 bash dv/run_tests.sh
