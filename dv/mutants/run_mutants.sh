@@ -41,8 +41,8 @@ run_mutant() {
   indent=$(sed -n "${target}p" "$copy/$file" | sed -E 's/^(\s*).*/\1/')
   NEW_LINE="$indent$new" LINE="$target" perl -i -pe 'if ($. == $ENV{LINE}) { $_ = "$ENV{NEW_LINE}\n" }' "$copy/$file"
   local verdict
-  (cd "$copy" && JOBS=2 OPT=-O0 TEST_TIMEOUT=900 TESTS="$root/$out/$id.list" ONLY="$test" \
-     bash dv/run_tests.sh >"$root/$out/$id.log" 2>&1) && verdict=SURVIVED || verdict=KILLED
+  (cd "$copy" && JOBS=1 OUTPUT_GROUPS=0 OPT=-O0 TEST_TIMEOUT=900 TESTS="$root/$out/$id.list" \
+     ONLY="$test" bash dv/run_tests.sh >"$root/$out/$id.log" 2>&1) && verdict=SURVIVED || verdict=KILLED
   if grep -q "^BUILD FAIL" "$out/$id.log"; then
     verdict=NO_BUILD
   elif grep -q "wall-clock time-out" "$out/$id.log"; then
@@ -53,26 +53,29 @@ run_mutant() {
 export -f run_mutant
 export out root
 
-# every named test must pass on the unchanged tree first, or no kill means anything
-baseline_ok=1
+# every named test must pass on the unchanged tree first, or no kill means anything; one
+# run builds each configuration once for all of them
 units=$(grep -v '^\s*#' "$enabled" | awk 'NF{print $1}')
 tests=$(grep -v '^#' "$table" | tail -n +2 | awk -F'\t' -v units="$units" '
   BEGIN {n = split(units, list, /[ \n]+/); for (i = 1; i <= n; i++) wanted[list[i]] = 1}
   $2 in wanted && (ids == "" || index(" " ids " ", " " $1 " ")) {print $7}' ids="${IDS:-}" | sort -u)
+: >"$out/baseline.list"
 for test in $tests; do
-  grep -E "^$test\s" dv/mutants/tests.txt >"$out/baseline_$test.list" || true
-  (
-    if OUT_DIR="$out/baseline_$test" TESTS="$root/$out/baseline_$test.list" ONLY="$test" \
-         OPT=-O0 JOBS=2 bash dv/run_tests.sh >"$out/baseline_$test.log" 2>&1; then
-      echo "baseline $test PASS"
-    else
-      echo "baseline $test FAIL (see $out/baseline_$test.log)"
-    fi
-  ) &
+  grep -E "^$test\s" dv/mutants/tests.txt >>"$out/baseline.list" || true
+done
+skip_units=1
+grep -q '^unit_' <<<"$tests" && skip_units=
+OUT_DIR="$out/baseline" TESTS="$root/$out/baseline.list" SKIP_UNITS=$skip_units OPT=-O0 \
+  JOBS="$jobs" OUTPUT_GROUPS=0 bash dv/run_tests.sh >"$out/baseline.log" 2>&1 || true
+for test in $tests; do
+  lines=$(awk -v test="$test" '/^(PASS|FAIL) / && $2 == test' "$out/baseline/results.txt" 2>/dev/null)
+  if [ -n "$lines" ] && ! grep -q '^FAIL' <<<"$lines"; then
+    echo "baseline $test PASS"
+  else
+    echo "baseline $test FAIL (see $out/baseline.log)"
+  fi
 done | tee "$out/baseline.txt"
-wait
-grep -q "FAIL" "$out/baseline.txt" && baseline_ok=0
-[ "$baseline_ok" -eq 1 ] || exit 1
+grep -q "FAIL" "$out/baseline.txt" && exit 1
 
 # one test list per mutant: the top-level test's own line, or none for a unit bench
 grep -v '^#' "$table" | tail -n +2 | while IFS=$'\t' read -r id file line kind old new test; do
@@ -80,7 +83,7 @@ grep -v '^#' "$table" | tail -n +2 | while IFS=$'\t' read -r id file line kind o
   [ -z "${IDS:-}" ] || grep -qw "$id" <<<"$IDS" || continue
   grep -E "^$test\s" dv/mutants/tests.txt >"$out/$id.list" || true
   printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
-done | xargs -0 -n 6 -P "$((jobs / 2 > 0 ? jobs / 2 : 1))" bash -c 'run_mutant "$@"' _ | sort | tee "$out/results.txt"
+done | xargs -0 -n 6 -P "$jobs" bash -c 'run_mutant "$@"' _ | sort | tee "$out/results.txt"
 
 total=$(wc -l <"$out/results.txt")
 killed=$(grep -c ' KILLED ' "$out/results.txt" || true)
