@@ -163,7 +163,6 @@ fi
 
 # results in the order of the list
 : >"$out/results.txt"
-: >"$out/times.txt"
 for line in $(seq "$(wc -l <"$out/jobs.txt")"); do
   if [ -f "$out/results/$line.txt" ]; then
     cat "$out/results/$line.txt"
@@ -171,8 +170,12 @@ for line in $(seq "$(wc -l <"$out/jobs.txt")"); do
     echo "FAIL $(sed -n "${line}p" "$out/jobs.txt" | awk '{print $1, "(" $2 ")"}') did not run"
   fi
 done | tee "$out/results.txt"
-awk '/^(PASS|FAIL)/ && $NF == "s" {gsub(/[()]/, "", $3); print $3, $(NF - 1)}' \
-  "$out/results.txt" >"$out/times.txt"
+# the simulator's own CPU seconds of each test, which the load of the machine does not
+# change, for the order of later runs (dv/tests/test_times.txt is a copy of this file)
+while read -r name label rest; do
+  seconds=$(sed -nE 's/^- Verilator: cpu ([0-9]+).*/\1/p' "$out/$label.log" 2>/dev/null | tail -n 1)
+  [ -z "$seconds" ] || echo "$label $seconds"
+done <"$out/jobs.txt" >"$out/times.txt"
 [ "$make_status" -eq 0 ] || echo "make of $out/run.mk ended with status $make_status"
 
 if [ "$coverage" = 1 ] && [ -z "${TESTS:-}" ] && [ -z "$only" ] && [ -z "${SKIP_UNITS:-}" ]; then
