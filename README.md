@@ -102,25 +102,46 @@ cycle, and at depth 75 only keys accepted in the first cycles reach an age of 64
 
 ## Checks
 
-CI (`.ci/run`) runs `make lint`, `make elab`, `make test`, `make coverage`, `make formal`
-and `make mutants`, and prints the time of each stage. On eight cores, with layout runs
-beside it, `make lint` took 108 s, `make elab` 97 s, `make test` 1,850 s and `make coverage`
-2 s. `make formal` (the three decided tasks) took about 38 minutes, its longest task, and
-`make mutants` 19 minutes in runs made at the same time, so CI takes about 90 minutes, well
-past the half hour it aims at. Its stages used about three CPU-hours, so a two-core machine would need
-at least 100 minutes, close to the two-hour limit.
+CI (`.ci/run`) starts `make formal` and `make elab` in the background, runs `make lint`,
+`make test`, `make coverage` and `make mutants` one after another, and then collects the two
+background stages. Each stage prints its own time, and a failure in any of them fails CI.
+`make lint` lints the shipped build and each range end as separate targets side by side
+(`LINT_JOBS`, by default the number of cores).
 
 `make test` builds each testbench configuration once, with line and branch coverage and
 the cover points, and runs every line of `dv/tests/tests.txt` and the two unit benches with
-assertions on and random initial state. It ends with a line `N passed, N failed`.
+assertions on and random initial state. The Verilator runs, the C++ compiles and the tests
+share one job pool (`JOBS`, by default the number of cores). Tests start longest first, by
+the simulator's CPU seconds from an earlier run kept in `dv/tests/test_times.txt`, where a
+missing line counts as one minute. Every test also waits for the build of the longest test,
+because make would otherwise start all the other builds and tests first. The results are
+printed in the order of the list when every test is over, and the run ends with a line
+`N passed, N failed`. Only the shipped build is compiled with `-O1`. A 512-rule `line_rate`
+at 8/4/16 runs in 5 CPU-seconds there against 37 at `-O0`, but the build takes 424
+CPU-seconds to compile against 191, so the other configurations stay at `-O0`.
 `make coverage` merges the data of the last `make test` and checks it against the targets,
 with the exclusions listed in `dv/coverage/exclusions.txt`. CI runs `make formal` on the
 three decided properties only (`FORMAL_TASKS`), because the Bloom property is not decided.
 
+A complete run of `.ci/run` in this form has not been made yet. On eight cores with layout
+runs and other builds beside it (load average 9 to 20), `make test` with `JOBS=4` took 98
+minutes and 85 CPU-minutes, 33 of them in the simulations, and passed. Its longest tests
+are `capacity` (658 CPU-seconds) and `line_rate` with 12,288 rules (444 CPU-seconds), both
+on the shipped build. A profile of the rule loading of that `line_rate` run (its first 17
+CPU-seconds) puts about 93 percent of the time in the design model with its bound
+properties and under 1 percent in the testbench classes. So `make test` cannot end sooner
+than the shipped build plus about eleven minutes. The longest stage is the latency proof of
+`make formal`, which took about 38 minutes on an earlier run. Under the load above it had
+reached step 70 of 75 after 4,000 s, and at equal steps yices, boolector, btormc and ABC
+`bmc3` were all slower than bitwuzla, so CI cannot finish within half an hour while that
+proof runs at depth 75.
+
 The mutant table `dv/mutants/mutants.tsv` holds 30 deliberate test bugs, drawn once by
 `dv/mutants/draw.py`, each applied to a copy of the tree and run against the test the table
 names. Every unit with rows is in `dv/mutants/enabled.txt`, and two rows are waived as
-equivalent in `dv/mutants/waived.txt`.
+equivalent in `dv/mutants/waived.txt`. The named tests run first on the unchanged tree in
+one run, which builds each configuration once, and the rows then run one per job, each
+with its own build.
 
 `make model` (Debian package rumur), `make synth`, `make pnr` and the gate-level checks
 (`make gates`) run outside CI.
