@@ -141,7 +141,8 @@ The mutant table `dv/mutants/mutants.tsv` holds 30 deliberate test bugs, drawn o
 names. Every unit with rows is in `dv/mutants/enabled.txt`, and two rows are waived as
 equivalent in `dv/mutants/waived.txt`. The named tests run first on the unchanged tree in
 one run, which builds each configuration once, and the rows then run one per job, each
-with its own build.
+with its own build. Under the load given above, `make mutants` with `JOBS=4` took 13
+minutes and 30 CPU-minutes, with 28 rows killed and the two waived rows surviving.
 
 `make model` (Debian package rumur), `make synth`, `make pnr` and the gate-level checks
 (`make gates`) run outside CI.
