@@ -52,6 +52,13 @@ ifeq ($(DESIGN_NAME),cza_entry_compare)
 export CORE_UTILIZATION = 30
 endif
 
+# about 1,900 port bits crowd the edges of a core sized at 40 percent, and the entry flops and
+# compare logic packed at 0.55 left thousands of M2 spacing violations in detailed routing
+ifeq ($(DESIGN_NAME),cza_overflow_cam)
+export CORE_UTILIZATION = 25
+export PLACE_DENSITY = 0.45
+endif
+
 # units too large for one layout run are built smaller; -G replaces the whole configuration
 # struct, so every field is given
 cza_cfg = cza_pkg::cza_cfg_t'{tuples:$(1), banks:$(2), rows:512, cam_entries:$(3), \
@@ -63,7 +70,7 @@ CFG_cza_mask_hash = $(call cza_cfg,2,16,64)
 CFG_cza_bloom_filter = $(call cza_cfg,4,16,64)
 CFG_cza_bank_dispatch = $(call cza_cfg,2,2,64)
 CFG_cza_reorder_resolve = $(call cza_cfg,32,4,64)
-CFG_cza_overflow_cam = $(call cza_cfg,32,16,4)
+CFG_cza_overflow_cam = $(call cza_cfg,32,16,8)
 CFG_cza_update_engine = $(call cza_cfg,8,4,16)
 CFG_cza_cmd_frontend = $(call cza_cfg,8,4,16)
 CFG_cza_bloom_counters = $(call cza_cfg,8,4,16)
