@@ -59,6 +59,11 @@ export CORE_UTILIZATION = 25
 export PLACE_DENSITY = 0.45
 endif
 
+# about 4,000 port bits, so the core is sized for the pins rather than the cells
+ifeq ($(DESIGN_NAME),cza_cmd_processor)
+export CORE_UTILIZATION = 25
+endif
+
 # units too large for one layout run are built smaller; -G replaces the whole configuration
 # struct, so every field is given
 cza_cfg = cza_pkg::cza_cfg_t'{tuples:$(1), banks:$(2), rows:512, cam_entries:$(3), \
@@ -74,7 +79,7 @@ CFG_cza_overflow_cam = $(call cza_cfg,32,16,8)
 CFG_cza_update_engine = $(call cza_cfg,8,4,16)
 CFG_cza_cmd_frontend = $(call cza_cfg,8,4,16)
 CFG_cza_bloom_counters = $(call cza_cfg,8,4,16)
-CFG_cza_cmd_processor = $(call cza_cfg,8,4,16)
+CFG_cza_cmd_processor = $(call cza_cfg,4,2,4)
 
 ifneq ($(CFG_$(DESIGN_NAME)),)
 export VERILOG_TOP_PARAMS = CFG {$(CFG_$(DESIGN_NAME))}
