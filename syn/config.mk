@@ -52,8 +52,8 @@ ifeq ($(DESIGN_NAME),cza_entry_compare)
 export CORE_UTILIZATION = 30
 endif
 
-# about 1,900 port bits crowd the edges of a core sized at 40 percent, and the entry flops and
-# compare logic packed at 0.55 left thousands of M2 spacing violations in detailed routing
+# the core is sized for the 1,700 port bits rather than the cells, and the entry flops and
+# compare logic are spread out to ease pin access on M2
 ifeq ($(DESIGN_NAME),cza_overflow_cam)
 export CORE_UTILIZATION = 25
 export PLACE_DENSITY = 0.45
