@@ -52,6 +52,18 @@ ifeq ($(DESIGN_NAME),cza_entry_compare)
 export CORE_UTILIZATION = 30
 endif
 
+# the core is sized for the 1,700 port bits rather than the cells, and the entry flops and
+# compare logic are spread out to ease pin access on M2
+ifeq ($(DESIGN_NAME),cza_overflow_cam)
+export CORE_UTILIZATION = 25
+export PLACE_DENSITY = 0.45
+endif
+
+# about 4,000 port bits, so the core is sized for the pins rather than the cells
+ifeq ($(DESIGN_NAME),cza_cmd_processor)
+export CORE_UTILIZATION = 25
+endif
+
 # units too large for one layout run are built smaller; -G replaces the whole configuration
 # struct, so every field is given
 cza_cfg = cza_pkg::cza_cfg_t'{tuples:$(1), banks:$(2), rows:512, cam_entries:$(3), \
@@ -65,9 +77,8 @@ CFG_cza_bank_dispatch = $(call cza_cfg,2,2,64)
 CFG_cza_reorder_resolve = $(call cza_cfg,32,4,64)
 CFG_cza_overflow_cam = $(call cza_cfg,32,16,4)
 CFG_cza_update_engine = $(call cza_cfg,8,4,16)
-CFG_cza_cmd_frontend = $(call cza_cfg,8,4,16)
 CFG_cza_bloom_counters = $(call cza_cfg,8,4,16)
-CFG_cza_cmd_processor = $(call cza_cfg,8,4,16)
+CFG_cza_cmd_processor = $(call cza_cfg,4,2,4)
 
 ifneq ($(CFG_$(DESIGN_NAME)),)
 export VERILOG_TOP_PARAMS = CFG {$(CFG_$(DESIGN_NAME))}
