@@ -29,19 +29,13 @@ module cza_bloom_datapath_harness
   localparam logic [2:0] STATE_WRITE = 3'd4;
 
   // reset for one cycle at the start
-  logic started_q = 1'b0;
+  logic started_q;
 
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    if (!started_q) begin
-      assume (!rst_ni);
-    end else begin
-      assume (rst_ni);
-    end
-  end
+  cza_formal_reset u_reset (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .started_o(started_q)
+  );
 
   // Counters and filter are joined as in the update engine once the initialisation walk has
   // finished, so the walk's clears and all-tuple writes are not driven here.

@@ -44,20 +44,14 @@ module cza_formal_harness
     .axil_rsp_o(axil_rsp)
   );
 
-  // reset for one cycle at the start, then run
-  logic started_q = 1'b0;
+  // reset for one cycle at the start
+  logic started_q;
 
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    if (!started_q) begin
-      assume (!rst_ni);
-    end else begin
-      assume (rst_ni);
-    end
-  end
+  cza_formal_reset u_reset (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .started_o(started_q)
+  );
 
 `ifdef CZA_FORMAL_READY
   always_comb begin

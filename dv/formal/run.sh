@@ -14,6 +14,7 @@ cd "$root"
 # sources of the build plus the harnesses, with absolute paths for the sby work folders
 {
   grep -v '^\s*$' rtl/cza_acl.f
+  echo dv/formal/cza_formal_reset.sv
   echo dv/formal/cza_formal_harness.sv
   echo dv/formal/cza_bloom_harness.sv
   echo dv/formal/cza_bloom_datapath_harness.sv
