@@ -356,6 +356,13 @@ module cza_tb_top #(
       if (resp != AXIL_OKAY) tb_error($sformatf("read of 0x%03h answered %0d", address, resp));
     endtask
 
+    task reg_expect(input logic [AXIL_ADDR_W-1:0] address, input string name, input logic [31:0] expected,
+                    input string when);
+      logic [31:0] value;
+      reg_read(address, value);
+      if (value != expected) tb_error($sformatf("%s: %s read %0d, expected %0d", when, name, value, expected));
+    endtask
+
     // reset, then wait for the initialisation walk
     task tb_start(int unsigned cycles = 4);
       logic [31:0] state;

@@ -478,12 +478,6 @@ task soak_malformed();
   endcase
 endtask
 
-task soak_expect(logic [AXIL_ADDR_W-1:0] address, string name, logic [31:0] expected, string when);
-  logic [31:0] value;
-  reg_read(address, value);
-  if (value != expected) tb_error($sformatf("%s: %s read %0d, expected %0d", when, name, value, expected));
-endtask
-
 // register checks with every response read and cleanup done
 task soak_quiet(string when);
   logic [31:0] state;
@@ -498,14 +492,14 @@ task soak_quiet(string when);
   reg_read(REG_STATE, state);
   if (state[3:0] != {2'b00, model.generation, 1'b0})
     tb_error($sformatf("%s: STATE 0x%08h, expected generation %0d and idle", when, state, model.generation));
-  soak_expect(REG_TABLE_USED, "TABLE_USED", model.table_entries(), when);
-  soak_expect(REG_CAM_USED, "CAM_USED", model.cam_entries(), when);
-  soak_expect(REG_TOUCHED_USED, "TOUCHED_USED", touched, when);
-  soak_expect(REG_RSP_LEVEL, "RSP_LEVEL", 0, when);
-  soak_expect(REG_CMD_FREE, "CMD_FREE", CFG.cmd_fifo_words, when);
-  soak_expect(REG_COMMANDS, "COMMANDS", soak_responses, when);
-  soak_expect(REG_ERRORS, "ERRORS", soak_failed, when);
-  soak_expect(REG_STICKY, "STICKY", soak_stray ? 32'h2 : 32'h0, when);
+  reg_expect(REG_TABLE_USED, "TABLE_USED", model.table_entries(), when);
+  reg_expect(REG_CAM_USED, "CAM_USED", model.cam_entries(), when);
+  reg_expect(REG_TOUCHED_USED, "TOUCHED_USED", touched, when);
+  reg_expect(REG_RSP_LEVEL, "RSP_LEVEL", 0, when);
+  reg_expect(REG_CMD_FREE, "CMD_FREE", CFG.cmd_fifo_words, when);
+  reg_expect(REG_COMMANDS, "COMMANDS", soak_responses, when);
+  reg_expect(REG_ERRORS, "ERRORS", soak_failed, when);
+  reg_expect(REG_STICKY, "STICKY", soak_stray ? 32'h2 : 32'h0, when);
   if (soak_stray) reg_write(REG_STICKY, 32'h2);
   soak_stray = 1'b0;
   cmd_free_estimate = CFG.cmd_fifo_words;
@@ -606,7 +600,7 @@ task soak_reset();
   // rest of the cut command
   for (int n = int'(words); n < 12; n++) reg_write(REG_CMD_DATA, command.payload[n]);
   soak_stray = 1'b1;
-  soak_expect(REG_KEYS, "KEYS", 0, "after reset");
+  reg_expect(REG_KEYS, "KEYS", 0, "after reset");
   soak_quiet("after reset");
   soak_stream_start();
   soak_set_tuples();
@@ -681,9 +675,9 @@ task test_soak();
   ready_percent = 100;
   wait_results();
   if (checked != accepted) tb_error($sformatf("%0d of %0d keys checked", checked, accepted));
-  soak_expect(REG_KEYS, "KEYS", accepted, "at the end");
-  soak_expect(REG_RESULTS, "RESULTS", emitted, "at the end");
-  soak_expect(REG_HITS, "HITS", soak_hits, "at the end");
+  reg_expect(REG_KEYS, "KEYS", accepted, "at the end");
+  reg_expect(REG_RESULTS, "RESULTS", emitted, "at the end");
+  reg_expect(REG_HITS, "HITS", soak_hits, "at the end");
 
   summary = "";
   foreach (soak_status_count[s]) begin

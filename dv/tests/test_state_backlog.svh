@@ -1,9 +1,3 @@
-task state_backlog_expect(logic [AXIL_ADDR_W-1:0] address, string name, logic [31:0] expected, string when);
-  logic [31:0] value;
-  reg_read(address, value);
-  if (value != expected) tb_error($sformatf("%s: %s read %0d, expected %0d", when, name, value, expected));
-endtask
-
 // defined STATE fields
 task state_backlog_read(bit generation, string when, output logic [31:0] state);
   reg_read(REG_STATE, state);
@@ -58,11 +52,11 @@ task state_backlog_hold(bit generation, string when, int unsigned responses);
   reg_read(REG_CMD_FREE, free_later);
   if (free_later != free || free >= CFG.cmd_fifo_words)
     tb_error($sformatf("%s: CMD_FREE %0d then %0d with commands waiting", when, free, free_later));
-  state_backlog_expect(REG_RSP_LEVEL, "RSP_LEVEL", CFG.rsp_fifo_entries, when);
-  state_backlog_expect(REG_COMMANDS, "COMMANDS", responses, when);
-  state_backlog_expect(REG_TABLE_USED, "TABLE_USED", model.table_entries(), when);
-  state_backlog_expect(REG_CAM_USED, "CAM_USED", model.cam_entries(), when);
-  state_backlog_expect(REG_TOUCHED_USED, "TOUCHED_USED", touched, when);
+  reg_expect(REG_RSP_LEVEL, "RSP_LEVEL", CFG.rsp_fifo_entries, when);
+  reg_expect(REG_COMMANDS, "COMMANDS", responses, when);
+  reg_expect(REG_TABLE_USED, "TABLE_USED", model.table_entries(), when);
+  reg_expect(REG_CAM_USED, "CAM_USED", model.cam_entries(), when);
+  reg_expect(REG_TOUCHED_USED, "TOUCHED_USED", touched, when);
   if (emitted - emitted_before < 100)
     tb_error($sformatf("%s: %0d results while the processor was held", when, emitted - emitted_before));
 endtask
@@ -119,11 +113,11 @@ task test_state_backlog();
   if (model.generation == generation) tb_error("the queued commit did not flip the generation");
   hitless_wait_cleanup(done_cycle);
   state_backlog_idle("after the drain");
-  state_backlog_expect(REG_RSP_LEVEL, "RSP_LEVEL", 0, "after the drain");
-  state_backlog_expect(REG_CMD_FREE, "CMD_FREE", CFG.cmd_fifo_words, "after the drain");
-  state_backlog_expect(REG_COMMANDS, "COMMANDS", responses + 7, "after the drain");
-  state_backlog_expect(REG_TOUCHED_USED, "TOUCHED_USED", 0, "after the drain");
-  state_backlog_expect(REG_TABLE_USED, "TABLE_USED", model.table_entries(), "after the drain");
-  state_backlog_expect(REG_CAM_USED, "CAM_USED", model.cam_entries(), "after the drain");
+  reg_expect(REG_RSP_LEVEL, "RSP_LEVEL", 0, "after the drain");
+  reg_expect(REG_CMD_FREE, "CMD_FREE", CFG.cmd_fifo_words, "after the drain");
+  reg_expect(REG_COMMANDS, "COMMANDS", responses + 7, "after the drain");
+  reg_expect(REG_TOUCHED_USED, "TOUCHED_USED", 0, "after the drain");
+  reg_expect(REG_TABLE_USED, "TABLE_USED", model.table_entries(), "after the drain");
+  reg_expect(REG_CAM_USED, "CAM_USED", model.cam_entries(), "after the drain");
   hitless_finish_stream(300);
 endtask
