@@ -1,0 +1,556 @@
+module cza_ct_bank #(
+  parameter cza_ct_pkg::cza_ct_cfg_t CFG = cza_ct_pkg::CT_CFG_SHIPPED,
+  parameter int unsigned BANK_INDEX = 0,
+  localparam int unsigned OCCUPANCY_W = cza_ct_pkg::ct_clog2(2 * CFG.rows * 4 + 1),
+  localparam int unsigned FREE_W = cza_ct_pkg::ct_clog2(CFG.result_fifo_depth + 1),
+  localparam int unsigned EVENT_FREE_W = cza_ct_pkg::ct_clog2(CFG.event_buffer_depth + 1)
+) (
+  input  logic                                clk_i,
+  // the reset also disables the assertions, which verilator counts as a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+  input  logic                                rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
+
+  input  logic                                packet_valid_i,
+  input  cza_ct_pkg::cza_ct_packet_t          packet_i,
+  output logic                                packet_pop_o,
+
+  input  logic                                maint_allow_i,
+  output logic                                maint_issue_o,
+
+  input  logic                                scan_valid_i,
+  input  logic [cza_ct_pkg::ROW_W-1:0]        scan_row_i,
+  output logic                                scan_ready_o,
+
+  input  logic                                cmd_valid_i,
+  input  cza_ct_pkg::cza_ct_maint_req_t       cmd_i,
+  output logic                                cmd_ready_o,
+  output logic                                cmd_rsp_valid_o,
+  output cza_ct_pkg::cza_ct_maint_rsp_t       cmd_rsp_o,
+
+  output logic                                result_valid_o,
+  output cza_ct_pkg::cza_ct_bank_result_t     result_o,
+  input  logic [FREE_W-1:0]                   result_free_i,
+
+  output logic                                event_valid_o,
+  output cza_ct_pkg::cza_ct_event_t           event_o,
+  input  logic [EVENT_FREE_W-1:0]             event_free_i,
+
+  input  logic [cza_ct_pkg::TICK_W-1:0]       tick_i,
+  input  cza_ct_pkg::cza_ct_timeouts_t        timeouts_i,
+  input  logic                                loose_i,
+  input  cza_ct_pkg::cza_ct_flush_t           flush_i,
+
+  output logic                                init_busy_o,
+  output logic [cza_ct_pkg::ROW_W:0]          init_row_o,
+  output logic [OCCUPANCY_W-1:0]              occupancy_o,
+  output cza_ct_pkg::cza_ct_bank_counts_t     counts_o,
+  output logic                                flush_removed_o,
+  output logic                                busy_o
+);
+
+  import cza_ct_pkg::*;
+  import cza_ct_bank_pkg::*;
+
+  localparam int unsigned ADDR_W = ct_clog2(CFG.rows);
+  localparam int unsigned EVENT_QUEUE_DEPTH = 8;
+  localparam int unsigned QUEUE_COUNT_W = $clog2(EVENT_QUEUE_DEPTH + 1);
+  localparam int unsigned PENDING_W = QUEUE_COUNT_W + 1;
+  localparam int unsigned REMOVED_W = $clog2(RESIDENTS + 1);
+
+  // stages: issue reads both ways, C compares, U updates, W writes back
+  logic issue;
+  cza_ct_op_t issue_op;
+  logic issue_replay;
+
+  logic c_valid;
+  cza_ct_op_t c_op;
+  logic replay;
+  logic u_valid;
+  cza_ct_op_t u_op;
+  cza_ct_pair_t u_rows;
+  cza_ct_location_t u_location;
+  logic w_valid;
+  cza_ct_op_t w_op;
+  cza_ct_pair_t w_rows;
+  logic [WAYS-1:0] w_write;
+  cza_ct_location_t w_location;
+  logic w_result_valid;
+  cza_ct_bank_result_t w_result;
+  logic w_response_valid;
+  cza_ct_maint_rsp_t w_response;
+  logic w_create_event;
+  cza_ct_event_t w_event;
+  logic w_created;
+  logic [RESIDENTS-1:0] w_removed;
+  cza_ct_pair_t last_rows;
+  cza_ct_location_t last_location;
+
+  cza_ct_pair_t read_data;
+  cza_ct_location_t c_location;
+  cza_ct_pair_t source_rows;
+  cza_ct_location_t source_location;
+
+  logic update_retire;
+  cza_ct_pair_t update_rows;
+  logic [WAYS-1:0] update_write;
+  cza_ct_location_t update_location;
+  cza_ct_entry_t update_entry;
+  logic update_relocate;
+  logic update_result_valid;
+  cza_ct_bank_result_t update_result;
+  logic update_response_valid;
+  cza_ct_maint_rsp_t update_response;
+  logic update_create_event;
+  cza_ct_event_t update_event;
+  logic update_created;
+  logic [RESIDENTS-1:0] update_removed;
+  logic [RESIDENTS-1:0] update_expired;
+
+  logic relocate_start;
+  logic relocate_busy;
+  logic [WAYS-1:0] relocate_enable;
+  logic [WAYS-1:0] relocate_write;
+  logic [WAYS-1:0][ADDR_W-1:0] relocate_address;
+  logic [WAYS-1:0] relocate_far;
+  logic far_load;
+  cza_ct_pair_t far_rows;
+  logic near_load;
+  logic near_way;
+  cza_ct_row_t near_row;
+  logic relocate_event_valid;
+  cza_ct_event_t relocate_event;
+  logic relocate_flush_removed;
+  logic relocate_removed;
+  logic relocate_done;
+  logic relocate_created;
+  cza_ct_handle_t relocate_handle;
+  cza_ct_entry_t relocate_entry;
+  cza_ct_kind_e relocate_kind;
+  logic [SEQ_W-1:0] relocate_seq;
+
+  logic [WAYS-1:0] ram_enable;
+  logic [WAYS-1:0] ram_write;
+  logic [WAYS-1:0][ADDR_W-1:0] ram_address;
+  cza_ct_pair_t ram_write_data;
+
+  logic [WAYS-1:0][CFG.rows-1:0] room;
+  logic [WAYS-1:0] room_write;
+  logic [WAYS-1:0] room_value;
+
+  logic [ROW_W:0] init_row;
+  logic init_busy;
+
+  logic event_push;
+  cza_ct_event_t event_push_data;
+  logic batch_load;
+  logic batch_busy;
+  logic [QUEUE_COUNT_W-1:0] queue_count;
+  logic [PENDING_W-1:0] events_pending;
+  logic [1:0] events_recent;
+  logic results_out;
+  logic expired_pulse;
+
+  logic [REMOVED_W-1:0] removed_count;
+  logic [OCCUPANCY_W-1:0] occupancy;
+
+  // issue
+  cza_ct_bank_issue #(
+    .CFG(CFG),
+    .QUEUE_DEPTH(EVENT_QUEUE_DEPTH)
+  ) u_issue (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .packet_valid_i(packet_valid_i),
+    .packet_i(packet_i),
+    .maint_allow_i(maint_allow_i),
+    .scan_valid_i(scan_valid_i),
+    .scan_row_i(scan_row_i),
+    .cmd_valid_i(cmd_valid_i),
+    .cmd_i(cmd_i),
+    .hold_i(init_busy || relocate_busy || relocate_start),
+    .replay_i(replay),
+    .c_valid_i(c_valid),
+    .c_op_i(c_op),
+    .u_valid_i(u_valid),
+    .u_op_i(u_op),
+    .w_valid_i(w_valid),
+    .w_op_i(w_op),
+    .w_write_i(w_write),
+    .relocate_packet_i(relocate_busy && relocate_kind == KIND_PACKET),
+    .relocate_busy_i(relocate_busy),
+    .result_free_i(result_free_i),
+    .results_out_i({results_out, result_valid_o}),
+    .event_free_i(event_free_i),
+    .events_pending_i(events_pending),
+    .events_recent_i({events_recent, event_valid_o}),
+    .queue_count_i(queue_count),
+    .batch_busy_i(batch_busy),
+    .issue_o(issue),
+    .op_o(issue_op),
+    .replay_o(issue_replay),
+    .packet_pop_o(packet_pop_o),
+    .scan_ready_o(scan_ready_o),
+    .cmd_ready_o(cmd_ready_o),
+    .maint_issue_o(maint_issue_o)
+  );
+
+  // way rams
+  always_comb begin
+    ram_enable = '0;
+    ram_write = '0;
+    ram_address = '0;
+    ram_write_data = w_rows;
+    if (init_busy) begin
+      ram_enable = '1;
+      ram_write = '1;
+      ram_address = {WAYS{init_row[ADDR_W-1:0]}};
+      ram_write_data = '0;
+    end else if (relocate_busy) begin
+      ram_enable = relocate_enable;
+      ram_write = relocate_write;
+      ram_address = relocate_address;
+      for (int unsigned way = 0; way < WAYS; way++) begin
+        if (relocate_far[way]) begin
+          ram_write_data[way] = u_rows[way];
+        end
+      end
+    end else begin
+      for (int unsigned way = 0; way < WAYS; way++) begin
+        if (w_valid && w_write[way]) begin
+          ram_enable[way] = 1'b1;
+          ram_write[way] = 1'b1;
+          ram_address[way] = ct_op_row(w_op, way[0])[ADDR_W-1:0];
+        end else if (issue && issue_op.source == SOURCE_RAM) begin
+          ram_enable[way] = 1'b1;
+          ram_address[way] = ct_op_row(issue_op, way[0])[ADDR_W-1:0];
+        end
+      end
+    end
+  end
+
+  for (genvar way = 0; way < WAYS; way++) begin : g_way
+    cza_ram_sp #(
+      .DEPTH(CFG.rows),
+      .WIDTH(ROW_DATA_W)
+    ) u_ram (
+      .clk_i(clk_i),
+      .enable_i(ram_enable[way]),
+      .write_i(ram_write[way]),
+      .address_i(ram_address[way]),
+      .write_data_i(ram_write_data[way]),
+      .read_data_o(read_data[way])
+    );
+
+    assign room_write[way] = ram_enable[way] && ram_write[way];
+    assign room_value[way] = ct_free_count(ram_write_data[way]) != '0;
+  end
+
+  cza_ct_room_flags #(
+    .CFG(CFG)
+  ) u_room (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .write_i(room_write),
+    .address_i(ram_address),
+    .room_i(room_value),
+    .room_o(room)
+  );
+
+  // compare: the key against the eight slots on the ram output
+  always_comb begin
+    c_location = '0;
+    if (c_op.kind == KIND_COMMAND && c_op.command == MAINT_READ) begin
+      c_location = '{present: 1'b1, way: c_op.way, slot: c_op.slot};
+    end else if (ct_has_key(c_op)) begin
+      for (int way = WAYS - 1; way >= 0; way--) begin
+        for (int slot = SLOTS - 1; slot >= 0; slot--) begin
+          if (read_data[way][slot].valid && read_data[way][slot].key == c_op.key) begin
+            c_location = '{present: 1'b1, way: way[0], slot: SLOT_W'(slot)};
+          end
+        end
+      end
+    end
+  end
+
+  // update: rows from the ram, or from the operation one or two ahead
+  always_comb begin
+    unique case (u_op.source)
+      SOURCE_WRITE: begin
+        source_rows = w_rows;
+        source_location = w_location;
+      end
+      SOURCE_LAST: begin
+        source_rows = last_rows;
+        source_location = last_location;
+      end
+      default: begin
+        source_rows = u_rows;
+        source_location = u_location;
+      end
+    endcase
+  end
+
+  cza_ct_bank_update #(
+    .BANK_INDEX(BANK_INDEX)
+  ) u_update (
+    .valid_i(u_valid),
+    .op_i(u_op),
+    .rows_i(source_rows),
+    .location_i(source_location),
+    .tick_i(tick_i),
+    .timeouts_i(timeouts_i),
+    .loose_i(loose_i),
+    .retire_o(update_retire),
+    .rows_o(update_rows),
+    .write_o(update_write),
+    .location_o(update_location),
+    .new_entry_o(update_entry),
+    .relocate_o(update_relocate),
+    .result_valid_o(update_result_valid),
+    .result_o(update_result),
+    .response_valid_o(update_response_valid),
+    .response_o(update_response),
+    .create_event_o(update_create_event),
+    .event_o(update_event),
+    .created_o(update_created),
+    .removed_o(update_removed),
+    .expired_o(update_expired)
+  );
+
+  assign relocate_start = u_valid && update_relocate;
+
+  // pipeline registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c_valid <= 1'b0;
+      replay <= 1'b0;
+      u_valid <= 1'b0;
+      w_valid <= 1'b0;
+    end else begin
+      if (relocate_start) begin
+        replay <= c_valid;
+        u_valid <= 1'b0;
+        w_valid <= 1'b0;
+      end else begin
+        c_valid <= issue || (replay && !issue_replay);
+        if (issue_replay) begin
+          replay <= 1'b0;
+        end
+        u_valid <= c_valid && !replay;
+        w_valid <= u_valid && update_retire;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue && !relocate_start) begin
+      c_op <= issue_op;
+    end
+    if (c_valid && !replay && !relocate_start) begin
+      u_op <= c_op;
+      u_rows <= read_data;
+      u_location <= c_location;
+    end else if (far_load) begin
+      u_rows <= far_rows;
+    end
+
+    if (u_valid) begin
+      w_op <= u_op;
+      w_rows <= relocate_start ? source_rows : update_rows;
+      w_write <= update_write;
+      w_location <= update_location;
+      w_result_valid <= update_result_valid;
+      w_result <= update_result;
+      w_response_valid <= update_response_valid;
+      w_response <= update_response;
+      w_create_event <= update_create_event;
+      w_event <= update_event;
+      w_created <= update_created;
+      w_removed <= update_removed;
+    end else if (near_load) begin
+      w_rows[near_way] <= near_row;
+    end
+    if (relocate_start) begin
+      relocate_kind <= u_op.kind;
+      relocate_seq <= u_op.seq;
+    end
+
+    if (w_valid) begin
+      last_rows <= w_rows;
+      last_location <= w_location;
+    end
+  end
+
+  // relocation
+  cza_ct_relocate #(
+    .CFG(CFG),
+    .BANK_INDEX(BANK_INDEX)
+  ) u_relocate (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .start_i(relocate_start),
+    .row0_i(u_op.row0),
+    .row1_i(u_op.row1),
+    .entry_i(update_entry),
+    .event_i(u_op.kind == KIND_PACKET),
+    .near_i(w_rows),
+    .read_data_i(read_data),
+    .room_i(room),
+    .tick_i(tick_i),
+    .timeouts_i(timeouts_i),
+    .flush_i(flush_i),
+    .busy_o(relocate_busy),
+    .ram_enable_o(relocate_enable),
+    .ram_write_o(relocate_write),
+    .ram_address_o(relocate_address),
+    .ram_far_o(relocate_far),
+    .far_load_o(far_load),
+    .far_rows_o(far_rows),
+    .near_load_o(near_load),
+    .near_way_o(near_way),
+    .near_row_o(near_row),
+    .event_valid_o(relocate_event_valid),
+    .event_o(relocate_event),
+    .flush_removed_o(relocate_flush_removed),
+    .removed_o(relocate_removed),
+    .done_o(relocate_done),
+    .created_o(relocate_created),
+    .handle_o(relocate_handle),
+    .entry_o(relocate_entry)
+  );
+
+  // events
+  assign event_push = (w_valid && w_create_event) || relocate_event_valid;
+  assign event_push_data = relocate_event_valid ? relocate_event : w_event;
+  assign batch_load = u_valid && u_op.kind == KIND_SCAN && update_expired != '0;
+
+  cza_ct_bank_events #(
+    .BANK_INDEX(BANK_INDEX),
+    .QUEUE_DEPTH(EVENT_QUEUE_DEPTH)
+  ) u_events (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .batch_load_i(batch_load),
+    .batch_rows_i(source_rows),
+    .batch_mask_i(update_expired),
+    .batch_row_i(u_op.row0),
+    .push_i(event_push),
+    .push_event_i(event_push_data),
+    .event_valid_o(event_valid_o),
+    .event_o(event_o),
+    .expired_o(expired_pulse),
+    .batch_busy_o(batch_busy),
+    .queue_count_o(queue_count),
+    .pending_o(events_pending)
+  );
+
+  // results, responses and counters leave from registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_valid_o <= 1'b0;
+      cmd_rsp_valid_o <= 1'b0;
+      flush_removed_o <= 1'b0;
+      counts_o <= '0;
+      events_recent <= '0;
+      results_out <= '0;
+    end else begin
+      result_valid_o <= (w_valid && w_result_valid)
+                        || (relocate_done && relocate_kind == KIND_PACKET);
+      cmd_rsp_valid_o <= (w_valid && w_response_valid)
+                         || (relocate_done && relocate_kind == KIND_COMMAND);
+      flush_removed_o <= relocate_flush_removed;
+      counts_o <= '0;
+      if (w_valid && w_result_valid) begin
+        counts_o.packet <= 1'b1;
+        counts_o.hit <= w_result.result.status == RESULT_HIT;
+        counts_o.created <= w_result.result.status == RESULT_CREATED;
+        counts_o.miss <= w_result.result.status == RESULT_MISS;
+        counts_o.invalid <= w_result.result.status == RESULT_INVALID;
+      end else if (relocate_done && relocate_kind == KIND_PACKET) begin
+        counts_o.packet <= 1'b1;
+        counts_o.created <= relocate_created;
+        counts_o.full <= !relocate_created;
+      end
+      counts_o.expired <= expired_pulse;
+      events_recent <= {events_recent[0], event_valid_o};
+      results_out <= result_valid_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w_valid) begin
+      result_o <= w_result;
+      cmd_rsp_o <= w_response;
+    end else if (relocate_done) begin
+      result_o <= '0;
+      result_o.seq <= relocate_seq;
+      cmd_rsp_o <= '0;
+      if (relocate_created) begin
+        result_o.result.status <= RESULT_CREATED;
+        result_o.result.handle <= relocate_handle;
+        result_o.result.state <= relocate_entry.state;
+        result_o.result.mark <= relocate_entry.mark;
+        cmd_rsp_o.status <= MAINT_OK;
+        cmd_rsp_o.handle <= relocate_handle;
+        cmd_rsp_o.entry <= relocate_entry;
+      end else begin
+        result_o.result.status <= RESULT_FULL;
+        cmd_rsp_o.status <= MAINT_FULL;
+      end
+    end
+  end
+
+  // initialisation walk, one row of both ways per cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_row <= '0;
+    end else if (init_busy) begin
+      init_row <= init_row + 1'b1;
+    end
+  end
+
+  assign init_busy = 32'(init_row) < CFG.rows;
+  assign init_busy_o = init_busy;
+  assign init_row_o = init_row;
+
+  // occupancy
+  always_comb begin
+    removed_count = '0;
+    if (w_valid) begin
+      for (int unsigned r = 0; r < RESIDENTS; r++) begin
+        removed_count = removed_count + REMOVED_W'(w_removed[r]);
+      end
+    end
+    removed_count = removed_count + REMOVED_W'(relocate_removed);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      occupancy <= '0;
+    end else begin
+      occupancy <= occupancy + OCCUPANCY_W'(w_valid && w_created)
+                   + OCCUPANCY_W'(relocate_done && relocate_created)
+                   - OCCUPANCY_W'(removed_count);
+    end
+  end
+
+  assign occupancy_o = occupancy;
+  assign busy_o = c_valid || u_valid || w_valid || replay || relocate_busy;
+
+`ifndef SYNTHESIS
+  one_writer_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    relocate_busy |-> !w_valid && !u_valid && !(c_valid && !replay));
+  no_issue_in_relocation_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    relocate_busy || init_busy |-> !issue);
+  occupancy_bounded_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(occupancy) <= 2 * CFG.rows * SLOTS);
+  result_room_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    result_valid_o |-> result_free_i != '0);
+  location_matches_rows_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    w_valid && w_location.present && ct_has_key(w_op)
+    |-> w_rows[w_location.way][w_location.slot].valid
+        && w_rows[w_location.way][w_location.slot].key == w_op.key);
+`endif
+
+endmodule
