@@ -6,10 +6,13 @@ import subprocess
 import sys
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
-TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
-UNITS = ["rtl/lookup", "rtl/update"]
+# each block keeps its own table; the connection-tracking table is drawn with BLOCK=ct
+BLOCK = os.environ.get("BLOCK", "acl")
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv") if BLOCK == "acl" else \
+    os.path.join(ROOT, "dv", "ct", "mutants", "mutants.tsv")
+UNITS = ["rtl/lookup", "rtl/update"] if BLOCK == "acl" else ["rtl/ct"]
 COUNT = int(os.environ.get("COUNT", "30"))
-SEED = os.environ.get("SEED", "changzhou")
+SEED = os.environ.get("SEED", "changzhou" if BLOCK == "acl" else "changzhou-ct")
 
 NOTE = ("# deliberate test bugs: each row is applied to a copy of the tree by run_mutants.sh,\n"
         "# never to the product, and the named test must fail on it\n")
@@ -39,7 +42,7 @@ SKIP = re.compile(r"^\s*(//|logic|localparam|parameter|input|output|typedef|impo
 def candidates():
     for unit in UNITS:
         for name in sorted(os.listdir(os.path.join(ROOT, unit))):
-            if not name.endswith(".sv"):
+            if not name.endswith(".sv") or (BLOCK == "ct" and name.endswith("_pkg.sv")):
                 continue
             path = f"{unit}/{name}"
             in_assertions = False
@@ -67,7 +70,23 @@ def mutate(text):
     return None
 
 
+def ct_test_for(path):
+    name = os.path.basename(path)
+    for part, test in (("cza_ct_tcp", "invalid_tcp"), ("cza_ct_aging", "aging"),
+                       ("event", "event_drops"), ("cmd_flush", "commands"),
+                       ("cmd_", "commands"), ("axil", "command_errors"),
+                       ("regs", "registers"), ("counters", "registers"),
+                       ("sum_tree", "registers"), ("rsp_fifo", "commands"),
+                       ("relocate", "relocation"), ("room_flags", "relocation"),
+                       ("bank", "unit_bank")):
+        if part in name:
+            return test
+    return "established"
+
+
 def test_for(path):
+    if BLOCK == "ct":
+        return ct_test_for(path)
     if "bank_dispatch" in path:
         return "unit_dispatch"
     if "reorder_resolve" in path or "max_tree" in path:
