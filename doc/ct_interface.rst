@@ -270,8 +270,8 @@ These are the places where requests meet on one key, row or resource, and their 
   cycle both take effect.
 * **The hash matrix.** It is written only while ``STATE[3]`` is one, so no request or entry
   uses an old matrix.
-* **Control.** Clearing ``CONTROL[0]`` stops acceptance from the next cycle. Requests in
-  flight finish normally.
+* **Control.** Clearing ``CONTROL[0]`` stops acceptance from the cycle after the one in
+  which the write's B response is first offered. Requests in flight finish normally.
 * **Reset.** A reset drops every request in flight without a result, every event, every
   command in the FIFO, every response and the open command. Payload written after the reset
   with no header is discarded and sets the framing bit.

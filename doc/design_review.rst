@@ -113,3 +113,65 @@ written.
        inverted data on a collision.
      - RAM wrapper assertion and collision model in every ``make test`` run; the hitless
        tests write Bloom words under an unbroken key stream
+
+Connection-tracking flow table
+==============================
+
+The architecture of the connection-tracking flow table was reviewed in the same way by a
+reviewer who had no part in it, and the architecture carries each fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - T1
+     - One TCP flow at line rate in one bank while other entries of that bank age out. An
+       expiring scan operation reads and writes its row and commands write too, so counting
+       one issue slot per maintenance operation left packets 240 of every 256 cycles
+       (0.9375), below 0.95.
+     - high
+     - While packets wait, maintenance gets one issue slot and two RAM cycles in every 64
+       cycles, and operations of a same-key chain read no RAM. The scan's pass bound and the
+       minimum tick period follow from that rate.
+     - ``make test``: ``ct_single_flow``
+   * - T2
+     - The scan checks an entry in row 200 one tick before it expires, and a creation then
+       moves it to row 199, which the scan has just passed, so the entry expires almost two
+       passes late. Likewise an entry of a zone being flushed moves to a row that the flush
+       has passed and survives it.
+     - high
+     - A moved entry gets the tests of the running walks. Past its timeout it is expired
+       instead of moved, with its event, and during a flush a matching entry is removed
+       instead.
+     - ``make test``: ``ct_relocate_expiry`` and ``ct_relocate_flush``; ``make model``
+   * - T3
+     - 12,288 flows last seen in one tick and then no traffic. The idle banks scan a row pair
+       every cycle, about 48 expiries per cycle against one event per cycle at the port, so
+       most events are dropped with the port ready.
+     - medium
+     - Outside its guaranteed slot the scan issues a row pair only when its bank's event
+       buffer has room for every expiry it can produce, and the guaranteed rate produces at
+       most one expiry per cycle over all banks.
+     - ``make test``: ``ct_mass_expiry`` and ``ct_event_drops``
+   * - T4
+     - A SYN with commit waits in a bank queue under the old matrix while software disables
+       the block and loads a new matrix into the empty table. The SYN creates its entry at
+       the old rows, the SYN-ACK misses, and a retransmitted SYN creates a second copy.
+     - medium
+     - The matrix is written only while the block is disabled, the table is empty, no
+       request is in flight and no command is outstanding. Otherwise the write answers
+       SLVERR and changes nothing, and ``STATE[3]`` shows when a write is allowed.
+     - ``make test``: ``ct_matrix_write``
+   * - T5
+     - The one-step relocation fails 35 of the 850 creations between 85% and 90% load, and
+       with aging holding the occupancy a churn at 90% fails 6.9% of creations.
+     - medium
+     - Has-room flags per row in flops make the first step free of RAM reads, and a second
+       step reads the eight alternate rows and checks their residents. The target is a
+       steady-state figure: fewer than 0.1% of creations fail with the table held at 90%.
+     - ``make test``: ``ct_capacity``
