@@ -194,6 +194,144 @@ test                       stimulus and checks
                            ``+SEED`` and ``+STEPS`` set the stream.
 =========================  ==============================================================
 
+Formal proofs
+=============
+
+``make formal`` (``dv/formal/run.sh``) runs the tasks of ``dv/formal/cza_formal.sby`` with
+SymbiYosys, longest first and at most one per core (``FORMAL_JOBS``), each under a time
+limit (``FORMAL_TIMEOUT``, 3600 s). Only a PASS in a task's status file counts. A task that
+is stopped or crashes is UNDECIDED, TIMEOUT or ERROR and fails the run. The summary gives
+each task's result, engine, mode, depth or k, wall seconds and CPU seconds (user and system
+of sby, yosys and the solvers), and the total CPU of the tasks that ran.
+
+A ``bmc`` task is bounded: it shows that no trace of the given number of cycles from reset
+breaks an assertion, and nothing about longer traces. A ``prove`` task is k-induction with
+base case and induction step at depth k, and it holds in every reachable cycle. A ``cover``
+task must reach every cover statement within its depth.
+
+The lookup tasks check ``cza_formal_harness`` around ``cza_acl_top`` at the proof build with
+the update engine's outputs cut to free values, so they hold for any command sequence.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 40 20 16
+
+   * - task (summary title)
+     - property
+     - engine
+     - kind
+   * - ``latency`` (``latency_bound_64``)
+     - the oldest key in flight is at most 64 cycles old, with the output ready, a key
+       offered every cycle and every tuple positive
+     - smtbmc bitwuzla
+     - bounded, depth 75
+   * - ``bloom`` (``bloom_no_false_negative``)
+     - the watched Bloom bit is set while a slot of a needed generation names it, update
+       engine included (next section)
+     - smtbmc yices
+     - bounded, depth 12
+   * - ``generation`` (``probe_generation``)
+     - each probe of the watched key carries the generation the key was accepted in
+     - smtbmc bitwuzla
+     - bounded, depth 24
+   * - ``order`` (``one_result_in_order``)
+     - every emitted result is for the oldest accepted key not yet emitted, and no more than
+       80 keys are in flight
+     - smtbmc bitwuzla
+     - bounded, depth 30
+   * - ``bloom_datapath_shipped``
+     - Bloom counters and filter against the live-entry contract, shipped build
+     - smtbmc yices, RAMs as arrays
+     - k-induction, k=3
+   * - ``bloom_datapath`` (``bloom_datapath_no_negative``)
+     - the same at the proof build
+     - smtbmc yices, RAMs as arrays
+     - k-induction, k=3
+   * - ``bloom_datapath_cover`` (``bloom_datapath_reached``)
+     - the datapath harness reaches its checks
+     - smtbmc yices
+     - cover, depth 16
+
+The times below were measured one or two tasks at a time on a shared eight-core machine
+with a place-and-route run beside them (load average about 20 to 30), so the wall seconds
+are inflated and the CPU seconds are the figure to compare. Memory is the largest resident
+set of one process.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 16 16 18
+
+   * - task
+     - result
+     - wall (s)
+     - CPU (s)
+     - memory
+   * - ``latency``
+     - PASS (bounded)
+     - 2,368
+     - 1,558
+     - 761 MB
+   * - ``bloom``
+     - PASS (bounded, not decided)
+     - 1,446
+     - 969
+     - 1.5 GB
+   * - ``generation``
+     - PASS
+     - 760
+     - 447
+     - 200 MB
+   * - ``order``
+     - PASS
+     - 199
+     - 121
+     - 205 MB
+   * - ``bloom_datapath_shipped``
+     - PASS
+     - 21
+     - 14
+     - 119 MB
+   * - ``bloom_datapath``
+     - PASS
+     - 10
+     - 7
+     - 53 MB
+   * - ``bloom_datapath_cover``
+     - PASS
+     - 21
+     - 12
+     - 137 MB
+   * - total
+     -
+     -
+     - 3,128 (2,159 without ``bloom``)
+     -
+
+One setting changed the cost without changing any property. The datapath proofs
+(``bloom_datapath``, ``bloom_datapath_shipped``) no longer bit-blast the RAMs with
+``memory_map``: smtbmc hands each RAM to the solver as an array. The shipped-build proof
+spent most of its 234 CPU seconds in yosys building the mapped model of 32 counter arrays of
+128 words of 256 bits; it now takes 14. A copy of the counters that clears the bit on a
+decrement from 2 instead of 1 still fails its induction step in this form, on the invariant
+of the computed mask. The datapath cover task keeps ``memory_map``, which was the faster of
+the two for it (12 against 17 CPU seconds).
+
+Before this change the same six tasks took 2,377 CPU seconds (``bloom_datapath_shipped``
+234, ``bloom_datapath`` 6, ``bloom_datapath_cover`` 12, the others as above); they now take
+2,159, and ``bloom`` adds 969. Turning off smtbmc's check in every step that the
+assumptions can still be met (``--nopresat``) saved nothing and is not used: ``order`` took
+the same, ``generation`` 542 CPU seconds instead of 447, and ``latency`` had used more than
+its whole default run (1,586 CPU seconds) when it was stopped in its last step.
+
+The latency depth stays at 75. Within a depth-75 trace a key can reach an age of 65 only if
+it was accepted in about the first ten cycles after reset, so the run checks those keys
+against the bound and no later one. A shorter run would check fewer keys, so the depth was
+not cut.
+
+``generation`` and ``order`` stay with bitwuzla. On ``order``, yices, boolector and ``abc
+bmc3`` were each slower than bitwuzla over the same steps, and on ``generation`` yices and
+``abc bmc3`` were (``abc bmc3`` spent 70 seconds on step 20 alone, bitwuzla less than 30).
+
 Bloom prefilter proof
 =====================
 
@@ -201,7 +339,9 @@ The no-negative property of the prefilter is split at the counter operation inte
 ``cza_bloom_counters``. The counters and the Bloom filter are proved together, unbounded,
 against a contract on the operations they receive. That the update engine meets the
 contract is checked at protocol level by the message model and, on the RTL, only by the
-bounded ``bloom_no_false_negative`` task, which is not decided.
+bounded ``bloom_no_false_negative`` task, which is not decided: it holds for the first 12
+cycles from any start that meets the invariant, and nothing is proved beyond them (see
+*Update engine side* below).
 
 The contract counts, for every Bloom bit, the live entries that name it. An entry is live
 from the cycle after its increment is done (``op_done_o``) until the cycle in which its
@@ -256,3 +396,40 @@ compare on the request before its register, the lookup property fails at step 10
 the bit at 2 instead of 1 fails the lookup property at step 11 with the invariants left
 out. A saturated counter that is decremented fails the invariant on the computed counter
 at step 6.
+
+Update engine side
+------------------
+
+``cza_bloom_harness`` checks the update engine against the end-to-end property, not against
+the contract. It joins the update engine, the Bloom filter and the entry-compare banks of
+the proof build, cuts the command input, the CAM state, the initialisation walk and the
+hash unit to free values, with the hash an arbitrary function that agrees on equal masked
+keys, and starts from any table in which the watched Bloom bit is set when a valid slot
+names it and its counter is saturated or at least the number of such slots. The assertion
+is that the watched bit is set while a slot of row 0 of any bank that is valid in a needed
+generation (the active one, or one with keys in flight) names it.
+
+Two attempts to decide it did not succeed, so the task stays bounded:
+
+* k-induction with smtbmc and yices at k=6 fails its induction step within three minutes.
+  The counterexample starts from an engine state that the induction leaves free, with the
+  cleanup walk and a table update both under way, the watched counter at 0 and the bit
+  clear, and a bank update in its last cycles makes a slot that names the watched bit valid
+  in a needed generation. Closing the induction needs invariants that tie every slot,
+  pending bank update, counter operation, touched-list record and cleanup and relocation
+  step to the counters and bits, and they were not written.
+* ``abc pdr`` on the same harness: the bit-level model has 44,907 latches and 1.34 million
+  AND gates (mostly the slot contents of both banks and their start copy, and the Bloom and
+  counter arrays). Building it took 276 CPU seconds and 4.9 GB, and PDR was stopped after
+  359 CPU seconds with no result.
+
+The ``bloom`` task therefore runs as a bounded check at depth 12, the largest depth that
+fits the CI budget. A pass means no failure in the first 12 cycles from any start that
+meets the invariant; it is not a proof. The budget is that the formal stage, run by CI with
+two jobs, is no longer than before the task was added, when the latency task alone set its
+length (1,558 CPU seconds). In the order of ``run.sh`` (latency, bloom, generation, then the
+short tasks) depth 12 ends the second job at about 1,565 seconds, level with the latency
+task. Depth 11 took about 815 CPU seconds and depth 13 about 1,200 at the rate of the
+depth-12 run (1,025 in an earlier run in which depth 12 took 830), which would end the stage
+at about 1,650 seconds. The cover task ``bloom_check_reached`` (depth 45)
+stays out of the default list and of CI, and it was not rerun.

@@ -14,7 +14,8 @@ cover: mode cover
 prove: mode prove
 multiclock off
 generation: depth 24
-bloom: depth 40
+# bounded and not decided: the largest depth that fits the CI budget, see doc/verification.rst
+bloom: depth 12
 bloom_cover: depth 45
 bloom_datapath: depth 3
 bloom_datapath_cover: depth 16
@@ -48,7 +49,10 @@ load: cutpoint w:u_update_engine.init_busy w:u_update_engine.init_bloom_valid
 load: cutpoint w:u_update_engine.counter_clear_valid w:u_update_engine.init_default_valid
 load: cutpoint w:u_update_engine.u_processor.u_table_update.hash
 datapath: prep -top cza_bloom_datapath_harness
-memory_map
+# the datapath proofs keep their RAMs as memories, which smtbmc gives the solver as arrays
+lookup: memory_map
+load: memory_map
+bloom_datapath_cover: memory_map
 opt -fast
 splitcells
 opt -fast

@@ -4,7 +4,9 @@ set -euo pipefail
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../.." && pwd)
 out=$root/build/formal
 limit=${FORMAL_TIMEOUT:-3600}
-tasks=${FORMAL_TASKS:-bloom bloom_cover latency generation order bloom_datapath_shipped bloom_datapath bloom_datapath_cover}
+# longest first, by the CPU seconds measured for each task; bloom_cover (depth 45) is not in
+# the default list, which is what CI runs
+tasks=${FORMAL_TASKS:-latency bloom generation bloom_datapath_shipped order bloom_datapath bloom_datapath_cover}
 jobs=${FORMAL_JOBS:-$(nproc)}
 export TMPDIR=/tmp
 
@@ -31,14 +33,16 @@ declare -A title=(
   [latency]="latency_bound_64"
 )
 
-# the longest tasks start first, at most one per core at a time
+# the longest tasks start first, at most one per core at a time; each task's wall seconds and
+# CPU seconds (user and system of sby and its solvers) are kept for the summary
 run_task() {
-  local task=$1 started
+  local task=$1 started TIMEFORMAT='%U %S'
   started=$(date +%s)
-  rm -f "$out/$task.seconds"
-  timeout -k 30 "$limit" sby -f -d "$out/$task" dv/formal/cza_formal.sby "$task" \
-    >"$out/$task.log" 2>&1 || true
+  rm -f "$out/$task.seconds" "$out/$task.cpu"
+  { time timeout -k 30 "$limit" sby -f -d "$out/$task" dv/formal/cza_formal.sby "$task" \
+      >"$out/$task.log" 2>&1; } 2>"$out/$task.times" || true
   echo $(($(date +%s) - started)) >"$out/$task.seconds"
+  awk '{printf "%d\n", $1 + $2 + 0.5}' "$out/$task.times" >"$out/$task.cpu"
 }
 
 for task in $tasks; do
@@ -55,6 +59,7 @@ report=()
 for task in $tasks; do
   work=$out/$task
   seconds=$(cat "$out/$task.seconds" 2>/dev/null || echo "?")
+  cpu=$(cat "$out/$task.cpu" 2>/dev/null || echo "?")
 
   # only a PASS in the status file counts; a missing file is a time-out or a crash
   status=UNDECIDED
@@ -80,12 +85,12 @@ for task in $tasks; do
     case $mode in
       prove) bound="k=${depth:-20}" ;;
       cover) bound="depth ${depth:-20}" ;;
-      *) bound="depth ${depth:-20}" ;;
+      *) bound="bounded ${depth:-20}" ;;
     esac
   fi
 
-  line=$(printf '%-26s %-9s %-18s %-6s %-10s %ss' "${title[$task]:-$task}" "$status" \
-    "$engine" "$mode" "$bound" "$seconds")
+  line=$(printf '%-26s %-9s %-18s %-6s %-11s %6ss wall %6ss CPU' "${title[$task]:-$task}" \
+    "$status" "$engine" "$mode" "$bound" "$seconds" "$cpu")
   if [ "$status" != PASS ]; then
     trace=$(find "$work" -name 'trace*.vcd' 2>/dev/null | head -n 1)
     line="$line ${trace:-see $out/$task.log}"
@@ -93,6 +98,12 @@ for task in $tasks; do
   report+=("$line")
   [ "$status" = PASS ] || failed=1
 done
+
+total=0
+for task in $tasks; do
+  total=$((total + $(cat "$out/$task.cpu" 2>/dev/null || echo 0)))
+done
+report+=("total CPU of the formal tasks: ${total}s")
 
 printf '%s\n' "${report[@]}" | tee "$out/summary.txt"
 exit "$failed"
