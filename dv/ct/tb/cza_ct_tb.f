@@ -1,0 +1,4 @@
+dv/ct/model/cza_ct_model_pkg.sv
+dv/ct/tb/cza_ct_tb_if.sv
+dv/ct/tb/cza_ct_tb_top.sv
++incdir+dv/ct/tests
