@@ -134,7 +134,8 @@ Every other offset is reserved. The counters are 32 bits wide, wrap and are clea
 reset. The result counters count results as the banks produce them, so they agree with the
 results taken once every result has left. ``STICKY`` bits are cleared by writing one.
 
-``STATE[1]`` (idle) reads one when no request is in flight, no command is outstanding and
+``STATE[31:16]`` counts the rows written by the initialisation walk and reads the row count
+once the walk has ended. ``STATE[1]`` (idle) reads one when no request is in flight, no command is outstanding and
 the initialisation walk has ended. ``STATE[2]`` (busy) reads one while a word waits in the
 command FIFO, the parser holds part or all of a command, or a command executes.
 ``STATE[3]`` reads one exactly when a matrix write would be accepted: ``CONTROL[0]`` is
@@ -184,7 +185,8 @@ code   command        words   payload
 0x06   flush          1       w0: [0] one zone only, [31:16] zone
 =====  =============  ======  =================================================================
 
-Unused payload bits are ignored. An insert whose state is not valid for its protocol (1 to
+Unused payload bits are ignored. A header with an unknown opcode answers BAD_OPCODE whatever
+its length, once its payload words have arrived. An insert whose state is not valid for its protocol (1 to
 9 for TCP, 10 or 11 otherwise) and a read whose handle names a bank or row outside the build
 get BAD_ARGUMENT.
 

@@ -151,8 +151,9 @@ alternate row, which is the row it came from.
 A moved entry gets the tests of the running walks, in path order from the new entry's
 bucket outwards. An entry whose age exceeds its timeout (see Aging) is expired instead of
 moved, with its expiry event, and an entry that matches a running flush is removed instead,
-counted in the flush's total and without an event. The new entry then takes the slot that
-the removed entry left, and the rest of the path does not move.
+counted in the flush's total and without an event. When the resident is removed, the new
+entry takes its slot and nothing else moves. When the second-level entry is removed, the
+resident moves into the slot that it left and the new entry takes the resident's slot.
 
 Commands create entries by the same rules (insert).
 
@@ -721,8 +722,8 @@ The cycle counts start after the creating operation's U stage. The moved residen
 its old row as its alternate row, and so does a moved second-level entry. The first entry
 on the path that fails a walk test is removed instead of moved: an expired entry with its
 expiry event and handle, a flushed entry with a ``flush_removed_o`` pulse and no event.
-The new entry then takes the slot the removed entry left (directly, for the resident) and
-the rest of the path does not move.
+A removed resident leaves its slot to the new entry and nothing else moves. A removed
+second-level entry leaves its slot to the resident, whose slot the new entry takes.
 
 The bank keeps no state of the scan pass, so it applies the expiry test to every entry it
 moves, whether or not a pass is running. The flush test applies while ``flush_i.active``

@@ -117,6 +117,7 @@ task test_capacity();
 
   // each step deletes a random present key and creates a new one
   churn = (ENTRIES >= 16384) ? 4000 : 1500;
+  void'($value$plusargs("CHURN=%d", churn));
   failed_before = int'(status_count[RESULT_FULL]);
   for (int n = 0; n < churn; n++) begin
     int pick;
