@@ -5,10 +5,14 @@ cd "$(dirname "$0")/.."
 
 # one build, started by the generated makefile below
 build_step() {
-  local name=$1 log=$OUT/$1.build.log args
+  local name=$1 log=$OUT/$1.build.log args level
   mapfile -d '' args <"$OUT/$name.args"
+  level=$(cat "$OUT/$name.level")
   rm -rf "${OUT:?}/$name"
-  if verilator "${args[@]}" >"$log" 2>&1 && make -C "$OUT/$name" -f Vtb.mk >>"$log" 2>&1; then
+  # the slow files hold only the start-up code, whose largest functions (coverage point
+  # registration, variable reset) take minutes to optimise, so they always build at -O0
+  if verilator "${args[@]}" >"$log" 2>&1 &&
+     make -C "$OUT/$name" -f Vtb.mk OPT_FAST="$level" OPT_GLOBAL="$level" OPT_SLOW=-O0 >>"$log" 2>&1; then
     return 0
   fi
   echo "BUILD FAIL $name (see $log)"
@@ -48,7 +52,7 @@ times=dv/tests/test_times.txt
 out=${OUT_DIR:-build/test}
 jobs=${JOBS:-$(nproc)}
 vflags=(--cc --exe --main --timing --prefix Vtb --assert -Wno-fatal -Wno-lint -Wno-style
-        --x-assign unique --x-initial unique -CFLAGS "${OPT:--O1}" lint/verilator.vlt)
+        --x-assign unique --x-initial unique lint/verilator.vlt)
 # a few large compile units per build save the header parsing of many small ones; mutant
 # runs set OUTPUT_GROUPS=0 to keep the small files, which the compiler cache then finds
 groups=${OUTPUT_GROUPS:-$jobs}
@@ -77,14 +81,14 @@ configure() {
   local name=$1
   shift
   echo "$name" >>"$out/built.txt"
-  printf '%s\0' "${vflags[@]}" ${build_opt:+-CFLAGS "$build_opt"} --Mdir "$out/$name" -o sim "$@" \
-    >"$out/$name.args"
+  printf '%s\0' "${vflags[@]}" --Mdir "$out/$name" -o sim "$@" >"$out/$name.args"
+  echo "${build_opt:-${OPT:--O1}}" >"$out/$name.level"
 }
 
 # unit benches
 : >"$out/jobs.txt"
 : >"$out/built.txt"
-rm -f "$out"/*.build.failed "$out"/*.args
+rm -f "$out"/*.build.failed "$out"/*.args "$out"/*.level
 only=${ONLY:-}
 for dir in dv/unit/*/; do
   unit=$(basename "$dir")

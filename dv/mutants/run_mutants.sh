@@ -77,11 +77,12 @@ for test in $tests; do
 done | tee "$out/baseline.txt"
 grep -q "FAIL" "$out/baseline.txt" && exit 1
 
-# one test list per mutant: the top-level test's own line, or none for a unit bench
+# one test list per mutant: the top-level test's own line, or none for a unit bench. A kill
+# needs only the first error, so the mutant runs stop there
 grep -v '^#' "$table" | tail -n +2 | while IFS=$'\t' read -r id file line kind old new test; do
   grep -qx "$file" <(echo "$units") || continue
   [ -z "${IDS:-}" ] || grep -qw "$id" <<<"$IDS" || continue
-  grep -E "^$test\s" dv/mutants/tests.txt >"$out/$id.list" || true
+  { grep -E "^$test\s" dv/mutants/tests.txt || true; } | sed 's/$/ +STOP_ON_ERROR/' >"$out/$id.list"
   printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
 done | xargs -0 -n 6 -P "$jobs" bash -c 'run_mutant "$@"' _ | sort | tee "$out/results.txt"
 

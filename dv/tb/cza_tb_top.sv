@@ -95,6 +95,7 @@ module cza_tb_top #(
     string first_error = "";
     longint unsigned cycle = 0;
     longint unsigned watchdog_limit = 4_000_000;
+    bit stop_on_error = 1'b0;
     cza_ref_model model;
 
     // scoreboard
@@ -144,6 +145,12 @@ module cza_tb_top #(
       errors++;
       if (errors == 1) first_error = message;
       if (errors <= 20) $display("[%0d] ERROR %s", cycle, message);
+      // a mutant run needs only the verdict, so +STOP_ON_ERROR ends it at the first error
+      if (stop_on_error && !test_over) begin
+        test_over = 1'b1;
+        $display("TEST FAIL %s: %s", test_name, message);
+        $fatal(1, "test failed");
+      end
     endfunction
 
     task tb_fail(string reason);
@@ -807,6 +814,7 @@ module cza_tb_top #(
       if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
       if ($value$plusargs("WATCHDOG=%d", limit)) watchdog_limit = limit;
       trace_in_flight = $test$plusargs("TRACE_IN_FLIGHT");
+      stop_on_error = $test$plusargs("STOP_ON_ERROR");
       fork
         monitor();
         backpressure();
