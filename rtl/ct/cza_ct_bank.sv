@@ -539,6 +539,19 @@ module cza_ct_bank #(
   assign busy_o = c_valid || u_valid || w_valid || replay || relocate_busy;
 
 `ifndef SYNTHESIS
+  logic [RESIDENTS-1:0] key_matches;
+
+  always_comb begin
+    for (int unsigned r = 0; r < RESIDENTS; r++) begin
+      key_matches[r] = source_rows[r / SLOTS][r % SLOTS].valid
+                       && source_rows[r / SLOTS][r % SLOTS].key == u_op.key;
+    end
+  end
+
+  key_in_one_slot_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    u_valid && ct_has_key(u_op) |-> $countones(key_matches) <= 1);
+  location_holds_key_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    u_valid && ct_has_key(u_op) |-> source_location.present == (key_matches != '0));
   one_writer_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
     relocate_busy |-> !w_valid && !u_valid && !(c_valid && !replay));
   no_issue_in_relocation_a: assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -255,22 +255,4 @@ module cza_ct_bank_update #(
     end
   end
 
-`ifndef SYNTHESIS
-  logic [RESIDENTS-1:0] key_matches;
-
-  always_comb begin
-    for (int unsigned r = 0; r < RESIDENTS; r++) begin
-      key_matches[r] = rows_i[r / SLOTS][r % SLOTS].valid
-                       && rows_i[r / SLOTS][r % SLOTS].key == op_i.key;
-    end
-  end
-
-  always_comb begin
-    if (valid_i && ct_has_key(op_i)) begin
-      key_in_one_slot_a: assert ($countones(key_matches) <= 1);
-      location_holds_key_a: assert (location_i.present == (key_matches != '0));
-    end
-  end
-`endif
-
 endmodule
