@@ -3,15 +3,22 @@ TOP := cza_acl_top
 FILES := rtl/cza_acl.f
 export TMPDIR := /tmp
 
-.PHONY: lint lint-shipped test elab coverage mutants model formal synth pnr gates gate-synth gate-sim gate-reset clean
+.PHONY: lint lint-shipped lint-ct test test-acl test-ct elab coverage mutants model formal synth pnr \
+  gates gate-synth gate-sim gate-reset clean
 
 # the shipped build, then the ends of the parameter ranges and the proof build
 RANGES := 8,4,16 32,4,16 8,16,64 24,12,32 4,2,4
 
+# connection-tracking flow table: banks, rows per way, event FIFO entries, requests in flight
+CT_TOP := cza_ct_top
+CT_FILES := rtl/ct/cza_ct.f
+CT_RANGES := 4,64,16,64 16,512,64,64 8,128,32,32 2,4,4,16
+
 # the shipped build and each range lint as their own targets, so they run side by side
 LINT_JOBS ?= $(shell nproc)
 comma := ,
-LINT_TARGETS := lint-shipped $(addprefix lint-range-,$(subst $(comma),_,$(RANGES)))
+LINT_TARGETS := lint-shipped $(addprefix lint-range-,$(subst $(comma),_,$(RANGES))) \
+  lint-ct $(addprefix lint-ct-range-,$(subst $(comma),_,$(CT_RANGES)))
 
 lint:
 	@$(MAKE) --no-print-directory -j $(LINT_JOBS) -O $(LINT_TARGETS)
@@ -28,19 +35,45 @@ lint-range-%:
 	slang -q -f $(FILES) lint/cza_lint_top.sv --top cza_lint_top \
 	  -G TUPLES=$$tuples -G BANKS=$$banks -G CAM_ENTRIES=$$cam
 
+lint-ct:
+	verilator --lint-only -Wall lint/verilator.vlt lint/ct_verilator.vlt -f $(CT_FILES) --top-module $(CT_TOP)
+	slang -q -f $(CT_FILES) --top $(CT_TOP)
+
+lint-ct-range-%:
+	@IFS=_ read -r banks rows events inflight <<< "$*"; \
+	echo "lint at $$banks banks, $$rows rows, $$events event FIFO entries, $$inflight in flight"; \
+	verilator --lint-only -Wall lint/verilator.vlt lint/ct_verilator.vlt -f $(CT_FILES) \
+	  lint/cza_ct_lint_top.sv --top-module cza_ct_lint_top -GBANKS=$$banks -GROWS=$$rows \
+	  -GEVENT_FIFO=$$events -GINFLIGHT=$$inflight && \
+	slang -q -f $(CT_FILES) lint/cza_ct_lint_top.sv --top cza_ct_lint_top \
+	  -G BANKS=$$banks -G ROWS=$$rows -G EVENT_FIFO=$$events -G INFLIGHT=$$inflight
+
+# both suites run even when the first one fails
 test:
+	status=0; $(MAKE) --no-print-directory test-acl || status=1; \
+	$(MAKE) --no-print-directory test-ct || status=1; exit $$status
+
+test-acl:
 	COVERAGE=1 bash dv/run_tests.sh
+
+# the bank's unit bench runs beside the top-level suite
+test-ct:
+	mkdir -p build
+	bash dv/ct/unit/bank/run.sh >build/ct-unit-bank.log 2>&1 & unit=$$!; status=0; \
+	bash dv/ct/run_tests.sh || status=1; wait $$unit || status=1; \
+	echo "bank unit bench:"; cat build/ct-unit-bank.log; exit $$status
 
 # merges the data of the last make test, which runs again when its data is missing or stale
 COVERAGE_DATA := build/test/coverage
-COVERAGE_SOURCES := rtl dv/tb dv/tests dv/model dv/unit dv/formal dv/coverage/cza_cover_points.sv \
-  dv/run_tests.sh lint/verilator.vlt
+COVERAGE_SOURCES := rtl/cza_acl.f rtl/cza_acl_top.sv rtl/pkg rtl/prim rtl/lookup rtl/update \
+  dv/tb dv/tests dv/model dv/unit dv/formal dv/coverage/cza_cover_points.sv dv/run_tests.sh \
+  lint/verilator.vlt
 
 coverage:
 	@if [ ! -f $(COVERAGE_DATA)/complete ] || \
 	    [ -n "$$(find $(COVERAGE_SOURCES) -type f -newer $(COVERAGE_DATA)/complete 2>/dev/null | head -1)" ]; then \
-	  echo "coverage data missing or older than the sources, running make test"; \
-	  $(MAKE) test; \
+	  echo "coverage data missing or older than the sources, running make test-acl"; \
+	  $(MAKE) test-acl; \
 	fi
 	mkdir -p build/coverage
 	verilator_coverage --write build/coverage/merged.dat $(COVERAGE_DATA)/*.dat
@@ -51,13 +84,17 @@ elab:
 	mkdir -p build/elab
 	yosys -q -l build/elab/yosys.log -s syn/elab.ys
 	@! grep -n "asynchronous load value missing" build/elab/yosys.log
+	yosys -q -l build/elab/ct_yosys.log -s syn/ct_elab.ys
+	@! grep -n "asynchronous load value missing" build/elab/ct_yosys.log
 	@echo "elab: no latch, loop, undriven or multiply driven net, every reset flop has its value"
 
+# both blocks run even when the first one fails
 mutants:
-	bash dv/mutants/run_mutants.sh
+	status=0; bash dv/mutants/run_mutants.sh || status=1; \
+	BLOCK=ct bash dv/mutants/run_mutants.sh || status=1; exit $$status
 
 model:
-	bash dv/murphi/run.sh
+	status=0; bash dv/murphi/run.sh || status=1; bash dv/ct/murphi/run.sh || status=1; exit $$status
 
 formal:
 	bash dv/formal/run.sh

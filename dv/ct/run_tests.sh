@@ -105,8 +105,9 @@ wait || true
 passed=0
 failed=0
 known_failed=0
+: >"$out/results.txt"
 for i in $(seq "$index"); do
-  cat "$out/results/$i.txt"
+  cat "$out/results/$i.txt" | tee -a "$out/results.txt"
   first=$(head -n 1 "$out/results/$i.txt")
   label=$(echo "$first" | sed -E 's/^[A-Z]+ [^ ]+ \(([^)]*)\).*/\1/')
   name=$(echo "$first" | awk '{print $2}')

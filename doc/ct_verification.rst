@@ -1,0 +1,353 @@
+=============================================
+Connection-tracking flow table verification
+=============================================
+
+Testbench
+=========
+
+The flow table is verified at the top level (``cza_ct_top``) against a transaction-level
+reference model. The testbench drives the request port, takes results and events with
+programmable backpressure, and reaches the registers and commands through an AXI4-Lite
+master. Every result, event and command response is checked against the model, and the
+counters and occupancy are compared with the model once a test has drained.
+
+The testbench is written from the specification and the port list only. It uses the
+package ``cza_ct_pkg`` for types and register offsets, and none of its functions: the
+canonical key, the hash and its reset matrix, the TCP tables, the timeout classes and the
+placement are computed by the model's own code.
+
+============================  ==================================================================
+file                          contents
+============================  ==================================================================
+``dv/ct/model/``              reference model package, model self-test, hash vector generator
+``dv/ct/tb/``                 interface, testbench top with drivers, sinks, AXI4-Lite master,
+                              scoreboard and interface assertions
+``dv/ct/tests/``              test tasks, the test list, known failures and hash vectors
+``dv/ct/run_tests.sh``        builds each configuration once and runs the list in a job pool
+============================  ==================================================================
+
+Running
+-------
+
+``dv/ct/run_tests.sh`` reads ``dv/ct/tests/tests.txt``, one test per line with the number
+of banks, rows per way, event FIFO entries and requests in flight, and builds one
+simulator per configuration with Verilator (``--timing --assert``, ``-O1``, random
+initial state, fixed seeds). Tests run in a pool of ``JOBS`` processes (default: the number
+of cores). Each test prints ``TEST PASS`` or ``TEST FAIL`` and its measured figures on
+``FIGURE`` lines, and the script prints them in list order and ends with
+``N passed, N failed``. A test that crashes, runs past ``TEST_TIMEOUT`` seconds or prints no
+verdict fails. A test named in ``dv/ct/tests/known_failures.txt`` is reported as a known
+failure and does not fail the run. ``ONLY=name`` runs the lines of one test, and
+``OUT_DIR`` moves the build folder (default ``build/ct-dv/run``).
+
+Reference model
+===============
+
+The model holds the table slot by slot, the hash matrix, the timeouts, the control bits,
+the counters and the events it expects. Requests are applied in acceptance order, at the
+cycle their result is taken, and commands at the cycle their response is read. The model
+is checked by its own self-test (``model_selftest``):
+
+* the reset matrix, the canonical key and the hash of 400 keys against an independent
+  Python computation (``dv/ct/model/hash_vectors.py``, vectors in
+  ``dv/ct/tests/cases/hash_vectors.txt``),
+* the flag classes of all 16 flag combinations and the 108 TCP transitions against a
+  second encoding written as transition rules,
+* the timeout classes, and placement into an empty bucket, the fuller bucket, one-step
+  and two-step relocation and table full on hand-placed rows.
+
+Time and free order
+-------------------
+
+The model keeps the tick from the cycles of reset and of every accepted ``TICK_PERIOD``
+write, with a margin of eight cycles for the prescaler's start. A last-seen tick is known
+as a range (the ticks at acceptance and at result), which is exact except within a few
+cycles of a tick boundary.
+
+The interface document leaves the order free in a few places. The scoreboard accepts
+exactly the outcomes of the orders allowed and no other:
+
+* A packet and the aging scan. An entry last seen in tick ``t`` with timeout ``T`` may
+  already be gone for an operation that issued after the start of tick ``t + T + 1``, and
+  must be gone after the scan pass of that tick (``128 x rows + 64`` cycles). In between,
+  the model tries the entry present and removed, and a moved entry also expired on the
+  move, and keeps the variant that gives the outcome seen.
+* A packet and a key command on one key. Results of the key taken after the command's last
+  payload word was written are held until its response is read, and the model tries the
+  command at every position among them.
+* A relocation during a flush. A moved entry that matches the flush is tried removed and
+  moved.
+* A flush and packets. For an operation that overlaps a running flush, the model tries
+  every position of the flush in the bank's rows, which it walks upwards like the scan.
+
+The scan and the flush are modelled by their position in the bank's rows: within an
+entry's due tick, entries in rows below the position are gone, and the others are still
+present and expire if a relocation moves them. Where several variants explain a result
+and differ only in state that is not seen yet, the scoreboard keeps a copy of the model
+from before that packet and the packets and events since. A later contradiction sends it
+back to the copy to try the next variant, so a choice is never final while another
+explains everything seen.
+
+Events are matched by content. An event the model has not produced yet is held and
+matched later, and an expiry event is checked to arrive no earlier than the entry's due
+tick. Once a test has drained, the events that were never taken must equal the drop
+counters, and no event may remain without a cause.
+
+Checks
+======
+
+Each result is compared with the model field by field (status, direction, handle, state,
+established flag, mark), in acceptance order. Each command response is compared word by
+word, with the last-seen tick masked while it is ambiguous. At the end of a test the
+counters ``PACKETS``, ``HITS``, ``CREATED``, ``TABLE_FULL``, ``INVALID``, ``MISSES``,
+``EXPIRED``, ``EVENTS``, ``CREATE_DROPS``, ``EXPIRE_DROPS`` and ``OCCUPANCY`` are read and
+compared with the model.
+
+Assertions in the testbench check that a valid result or event holds its data until it is
+taken, and a procedural check that every ready and valid output is low in reset. A
+watchdog ends a test that runs past its cycle limit.
+
+Reset is asserted from time zero, and the design's own assertions are switched on after
+the first reset, because immediate assertions in the design see the random initial state
+before the first clock edge.
+
+Tests
+=====
+
+=====================  ============================================================================
+test                   stimulus and checks
+=====================  ============================================================================
+``established``        12,288 connections of four protocols created at line rate, then 24,000
+                       packets of random connections in both directions with the result port
+                       ready: at least 0.95 results per clock, no result later than 64 cycles
+                       after acceptance, no failed creation
+``line_rate_aging``    one TCP flow at one packet per clock for three ticks at the minimum tick
+                       period, while 192 entries of its bank expire and a lookup is written
+                       every 256 cycles: at least 0.95 results per clock, every entry expired
+``setup``              12,288 TCP connections opened by SYN with commit, SYN-ACK and ACK,
+                       interleaved at one request per clock: at least 0.95 results per clock,
+                       every connection created and completed, no failed creation
+``capacity``           random keys fill 85 % of the table with no failure, then 90 %, then
+                       4,000 steps (1,500 below 16,384 entries) of delete and create at 90 %:
+                       fewer than 0.1 % of creations fail
+``aging``              entries of six timeout classes (timeouts of 1 to 3 ticks) created in three
+                       ticks at random phases: each expiry event arrives in tick
+                       ``t + timeout + 1`` and the entry lives between ``timeout`` and
+                       ``timeout + 2`` tick periods
+``both_directions``    back-to-back packets of 16 TCP and 16 UDP connections in both directions,
+                       through setup, data and close
+``simultaneous_open``  retransmitted SYN and simultaneous opens: one entry per connection
+``packet_insert``      an insert and a committing packet on one new key, 40 offsets
+``packet_delete``      a delete and packets of its key, 40 offsets
+``expiry_edge``        packets a few cycles before and after the start of an entry's expiry
+                       tick and during its scan pass
+``relocation``         rounds of 44 keys in a region of four row pairs (hash matrix written to
+                       place them), each creation followed by packets of earlier keys, until
+                       one-step and two-step paths have both occurred; moved entries report
+                       their new handles, and every slot of the region is read back
+``table_full``         both buckets full with no path: results FULL, insert FULL, region
+                       unchanged
+``event_drops``        event port held during 400 creations: taken plus dropped equals produced,
+                       sticky bit set and cleared; a disabled kind counts nothing
+``mass_expiry``        70 % of the table expires in one tick with the event port ready: no
+                       expiry event lost
+``tick_changes``       ``TICK_PERIOD`` below its minimum refused, period and timeout changed
+                       while entries age
+``enable_disable``     ``CONTROL[0]`` cleared and set with requests queued and in flight
+``invalid_tcp``        random flags on TCP connections with loose pickup off and on
+``backpressure``       random request gaps, result and event ports ready 5 % to 60 % of cycles
+``full_queues``        one bank at line rate with the result port held
+``commands``           every command and status: insert with valid and invalid states, EXISTS,
+                       NOT_FOUND, set mark seen by packets, delete, lookup, read of full, empty
+                       and out-of-range handles, zone and table flush
+``command_errors``     unknown opcodes, wrong lengths, abort by an early header, stray payload,
+                       command FIFO overflow with the response FIFO full
+``reset_traffic``      reset during traffic, during a command's payload, during a flush and
+                       during creations at 90 % occupancy; registers, FIFOs and table cleared
+``first_cycle``        every port driven in the first cycle after reset: registers answer during
+                       the walk, the request waits for its end
+``matrix``             matrix writes refused with entries present, with requests in flight and
+                       with a command open; three rekeys (disable, drain, flush, write, enable)
+                       under traffic
+``relocation_aging``   relocations in a region at the end of the scan's row order, from 16
+                       cycles after the start of the residents' expiry tick and during its
+                       pass: at least one relocation expires an entry instead of moving it
+``relocation_flush``   a zone flush while creations relocate entries of its zone, in a region
+                       at the last four rows so that the flush reaches it last; at least one
+                       moved entry is removed by the flush
+``registers``          reset values, read-only, write-only and reserved offsets, matrix and
+                       ``TICK_PERIOD`` rules
+=====================  ============================================================================
+
+The list uses three builds: the shipped configuration, one with 4 banks, 64 rows and an
+event FIFO of 16 entries, and one with 16 banks, 512 rows and an event FIFO of 16 entries.
+The aging tests run in the 64-row build, where the minimum tick period is 16,384 cycles,
+and the main tests run again in the two range builds. The suite takes about 11 CPU minutes,
+builds included.
+
+Cover points
+============
+
+The figures of the tests show that each of these was reached: results of every status,
+creation of every kind (SYN, loose pickup, other protocols), one-step and two-step
+relocation, relocation removing an expiring entry, table full, expiry by the scan, events
+dropped for each kind, a packet and a command in the free-order window in both orders,
+command FIFO overflow, every command status, and reset in each phase.
+
+Bank engine unit testbench
+==========================
+
+The bank engine (``cza_ct_bank``) is verified alone by a testbench in ``dv/ct/unit/bank/``
+that takes the place of the dispatcher, the aging scan, the command processor, the resolve
+unit and the event buffers around one bank. The bank is built with 8 banks and
+``BANK_INDEX`` 3, once with 64 rows per way and once with 4 rows, where buckets fill after a
+few dozen entries and most creations need a relocation. The testbench is written from the
+specification, the interface document and the bank's port list.
+
+Every operation is applied to the reference model in the cycle in which the bank issues
+it: a packet when the bank pops it from the queue, a scan row pair when ``scan_ready_o``
+takes it and a command operation when ``cmd_ready_o`` takes it. The model computes the
+result, the command response and the events of the operation from the table as the
+operations before it left it, and the testbench compares them with what the bank produces
+later. The table model, the canonical key, the hash, the TCP tables, the placement with
+relocation and the timeout tests are those of the block model (``cza_ct_model_pkg``). A
+thin adapter (``tb_ct_bank_ref_pkg``) adds what the block model does not hold at this
+level: scan and flush row pairs, maintenance requests in their bank form, and a time base
+that follows the tick driven by the testbench.
+
+Environment
+-----------
+
+=====================  ==================================================================
+interface              model in the testbench
+=====================  ==================================================================
+packet queue           a FIFO of 8 entries, filled by at most one packet per cycle at a
+                       programmable rate, whose head drives ``packet_valid_i`` and
+                       ``packet_i``
+maintenance slot       ``maint_allow_i`` is set while the queue is empty or a token is
+                       held. The token is earned 64 cycles after the last maintenance
+                       issue, at once after reset, and used by an issue with packets
+                       waiting
+scan rows              a list of row numbers offered on ``scan_valid_i``, held until taken
+commands               a list of ``cza_ct_maint_req_t`` offered on ``cmd_valid_i``. Key
+                       commands wait for the previous response, as the command processor
+                       does, and flush rows are offered back to back
+result sink            a FIFO of 4 to 8 entries drained at a random rate, whose free count
+                       drives ``result_free_i`` as a register
+event sink             a buffer of 8 entries drained at a random rate, whose free count
+                       drives ``event_free_i``. An event that finds it full is dropped
+tick and settings      ``tick_i``, ``timeouts_i``, ``loose_i`` and ``flush_i`` are changed
+                       while the bank is idle, except in the test that moves the tick
+                       under traffic
+=====================  ==================================================================
+
+The model takes the tick of an operation as any tick between its issue and four cycles
+later, which covers the bank's update stage. A tick change under traffic is therefore given
+to the model four cycles before it reaches ``tick_i``, because the model applies an
+operation at its issue. A last-seen tick that is not known exactly is compared as a range.
+Relocation tests choose each new flow by a trial creation on a copy of the model, so that
+one-step and two-step moves, expiries on a move and removals for a flush are reached on
+purpose. The packets of the keys that a creation moves are queued directly behind it.
+
+Checks
+------
+
+* Every result (sequence number and all fields), every command response and every event
+  equals the model's. Events of one operation may leave in any order. Events of different
+  operations keep their order.
+* The bank never pushes a result into a full result FIFO, and an expiry from a scan row
+  pair issued with the queue empty never finds the event buffer full.
+* ``maint_issue_o`` is asserted exactly in the cycles in which a scan row pair or a command
+  operation is taken, only while ``maint_allow_i`` is set, and at least 64 cycles apart
+  while packets wait. Scan and command operations that both wait alternate. At most one
+  operation issues per cycle.
+* No operation issues while ``init_busy_o`` is set. The walk takes between ``rows`` and
+  ``rows + 8`` cycles, ``init_row_o`` never decreases and reads ``rows`` at the end.
+* When the bank is idle, ``occupancy_o`` equals the model's count of entries, and the
+  pulses of ``counts_o`` and ``flush_removed_o`` add up to the model's counters.
+* A sweep reads every slot by handle at the end of each test and after each reset. Every
+  entry, its alternate row included, must equal the model's, and no key may be read in two
+  slots.
+* Every valid, ready and pulse output is low in reset and never unknown out of it.
+
+Tests
+-----
+
+=======================  =====  ===============================================================
+test                     rows   stimulus
+=======================  =====  ===============================================================
+``directed``             64     last-seen tick after an invalid packet, set mark, an insert
+                                of a present key and a valid hit, each in a new tick
+``init``                 64, 4  walk over random RAM contents with packets queued, reset in
+                                the middle of the walk and over a used table
+``packets``              64, 4  random flows, flags and commit bits, loose pickup on and off,
+                                random sink depths and drain rates
+``commands``             64, 4  packets, key commands, reads and scan rows mixed, tick
+                                advanced between rounds with short timeouts
+``maint``                64     packets waiting on every cycle while scan rows and commands
+                                compete for the slots; a scan pass must end within
+                                ``128 x rows + 64`` cycles
+``throughput``           64     same-key UDP and TCP chains at one packet per cycle with a
+                                scan row, and commands, waiting at every slot; at least 0.95
+                                results per cycle
+``relocation``           4      new flows one by one, each followed by packets of the keys its
+                                creation moves; one-step, two-step and table full must occur
+``relocation_aging``     4      the tick is advanced past the UDP timeout without a scan, so
+                                relocations expire residents instead of moving them
+``relocation_flush``     4      a zone flush with relocations running beside it, then a
+                                flush of the whole table
+``events``               64     the event sink held full, where scan rows must wait while
+                                the queue is empty, then packets waiting so that guaranteed
+                                slots go on and their expiries are dropped
+``reset``                64, 4  reset in the middle of traffic and one to three cycles after
+                                the issue of a creation that relocates
+``wrap``                 64     the tick wrapping from 65,535 to 0, then moving under traffic
+``hazards``              64, 4  six to eight flows, so that packets, key commands, reads,
+                                scan rows and flush rows meet on the same rows, with the
+                                queue full or half empty and key commands back to back
+=======================  =====  ===============================================================
+
+Running
+-------
+
+``dv/ct/unit/bank/run.sh`` builds one simulator per row count with Verilator in
+``build/ct-unit-bank/`` and runs the lines of ``dv/ct/unit/bank/tests.txt`` with random
+initial state (``+verilator+rand+reset+2``) and a fixed seed (``SEED``). It prints one line
+per test and ``N passed, N failed``. ``+SEED=<hex>`` changes the stimulus of a test and
+``+TRACE`` prints every operation as the model applies it. A test that prints no verdict or runs past
+``TEST_TIMEOUT`` seconds fails, and a cycle watchdog ends a test that makes no progress
+for 4,000 cycles. ``ONLY=name`` runs one test.
+
+Bank pipeline model
+===================
+
+``make model`` checks the Murphi model of the bank's operation pipeline
+(``dv/ct/murphi/bank_pipeline.m``) with rumur in six geometries. What it checks and leaves
+out is given in the specification, Bank engine, Model of the pipeline.
+
+Mutants
+=======
+
+``dv/ct/mutants/mutants.tsv`` holds 30 deliberate test bugs, drawn once over ``rtl/ct`` by
+``dv/mutants/draw.py`` with ``BLOCK=ct``, half of them in control logic. ``make mutants``
+applies each row of an enabled unit (``dv/ct/mutants/enabled.txt``) to a copy of the tree
+and runs the test that the row names, from ``dv/ct/mutants/tests.txt`` at the 4-bank build,
+or for the bank's rows the unit testbench at 4 rows (``dv/ct/mutants/unit_bank.txt``).
+A row whose test still passes fails the run unless ``dv/ct/mutants/waived.txt`` lists it
+with its reason.
+
+Limits of the testbench
+=======================
+
+* Tests do not create entries in the zone of a running flush, because the model does not
+  track which rows the flush has passed.
+* Reads by handle are not run in the same window as packets on the slot.
+* Events are matched by content, so the order of one bank's events is not checked.
+* The scan's idle-time rule (room for eight expiries) is checked only through its effect:
+  no scan expiry is ever dropped with the event port ready.
+* The unit testbench compares occupancy, counters and flush removals only as totals while
+  the bank is idle.
+* Assertions are switched on after the first reset, because the random initial state
+  holds values that no reset has cleared. At time zero in Verilator an output can still
+  hold its random value before the first clock edge when the synchronised reset starts
+  low, because no reset edge is seen.
