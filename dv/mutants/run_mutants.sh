@@ -3,10 +3,19 @@
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 root=$PWD
-table=dv/mutants/mutants.tsv
-enabled=dv/mutants/enabled.txt
-waived=dv/mutants/waived.txt
-out=build/mutants
+# each block has its own table, list of enabled units, waivers and test lines (BLOCK=ct)
+block=${BLOCK:-acl}
+if [ "$block" = ct ]; then
+  folder=dv/ct/mutants
+  out=build/ct-mutants
+else
+  folder=dv/mutants
+  out=build/mutants
+fi
+table=$folder/mutants.tsv
+enabled=$folder/enabled.txt
+waived=$folder/waived.txt
+test_lines=$folder/tests.txt
 jobs=${JOBS:-$(nproc)}
 rm -rf "$out"
 mkdir -p "$out"
@@ -42,7 +51,7 @@ run_mutant() {
   NEW_LINE="$indent$new" LINE="$target" perl -i -pe 'if ($. == $ENV{LINE}) { $_ = "$ENV{NEW_LINE}\n" }' "$copy/$file"
   local verdict
   (cd "$copy" && JOBS=1 OUTPUT_GROUPS=0 OPT=-O0 TEST_TIMEOUT=900 TESTS="$root/$out/$id.list" \
-     ONLY="$test" bash dv/run_tests.sh >"$root/$out/$id.log" 2>&1) && verdict=SURVIVED || verdict=KILLED
+     ONLY="$test" run_suite "$test" >"$root/$out/$id.log" 2>&1) && verdict=SURVIVED || verdict=KILLED
   if grep -q "^BUILD FAIL" "$out/$id.log"; then
     verdict=NO_BUILD
   elif grep -q "wall-clock time-out" "$out/$id.log"; then
@@ -50,8 +59,19 @@ run_mutant() {
   fi
   echo "$id $verdict $test"
 }
-export -f run_mutant
-export out root
+# the runner of a test line; the bank unit bench of the connection-tracking block takes the
+# whole list of its rows-4 build
+run_suite() {
+  if [ "$block" != ct ]; then
+    bash dv/run_tests.sh
+  elif [ "$1" = unit_bank ]; then
+    TESTS=dv/ct/mutants/unit_bank.txt ONLY= bash dv/ct/unit/bank/run.sh
+  else
+    bash dv/ct/run_tests.sh
+  fi
+}
+export -f run_mutant run_suite
+export out root block
 
 # every named test must pass on the unchanged tree first, or no kill means anything; one
 # run builds each configuration once for all of them
@@ -61,14 +81,27 @@ tests=$(grep -v '^#' "$table" | tail -n +2 | awk -F'\t' -v units="$units" '
   $2 in wanted && (ids == "" || index(" " ids " ", " " $1 " ")) {print $7}' ids="${IDS:-}" | sort -u)
 : >"$out/baseline.list"
 for test in $tests; do
-  grep -E "^$test\s" dv/mutants/tests.txt >>"$out/baseline.list" || true
+  grep -E "^$test\s" "$test_lines" >>"$out/baseline.list" || true
 done
 skip_units=1
 grep -q '^unit_' <<<"$tests" && skip_units=
-OUT_DIR="$out/baseline" TESTS="$root/$out/baseline.list" SKIP_UNITS=$skip_units OPT=-O0 \
-  JOBS="$jobs" OUTPUT_GROUPS=0 bash dv/run_tests.sh >"$out/baseline.log" 2>&1 || true
+if [ "$block" = ct ]; then
+  if grep -qx unit_bank <<<"$tests"; then
+    OUT_DIR="$out/baseline_unit" TESTS=dv/ct/mutants/unit_bank.txt JOBS="$jobs" \
+      bash dv/ct/unit/bank/run.sh >"$out/baseline_unit.log" 2>&1 || true
+  fi
+  OUT_DIR="$out/baseline" TESTS="$root/$out/baseline.list" OPT=-O0 JOBS="$jobs" \
+    bash dv/ct/run_tests.sh >"$out/baseline.log" 2>&1 || true
+else
+  OUT_DIR="$out/baseline" TESTS="$root/$out/baseline.list" SKIP_UNITS=$skip_units OPT=-O0 \
+    JOBS="$jobs" OUTPUT_GROUPS=0 bash dv/run_tests.sh >"$out/baseline.log" 2>&1 || true
+fi
 for test in $tests; do
-  lines=$(awk -v test="$test" '/^(PASS|FAIL) / && $2 == test' "$out/baseline/results.txt" 2>/dev/null)
+  if [ "$block" = ct ] && [ "$test" = unit_bank ]; then
+    lines=$(grep -E '^[0-9]+ passed, 0 failed$' "$out/baseline_unit.log" | sed 's/^/PASS /' || true)
+  else
+    lines=$(awk -v test="$test" '/^(PASS|FAIL) / && $2 == test' "$out/baseline/results.txt" 2>/dev/null)
+  fi
   if [ -n "$lines" ] && ! grep -q '^FAIL' <<<"$lines"; then
     echo "baseline $test PASS"
   else
@@ -82,7 +115,7 @@ grep -q "FAIL" "$out/baseline.txt" && exit 1
 grep -v '^#' "$table" | tail -n +2 | while IFS=$'\t' read -r id file line kind old new test; do
   grep -qx "$file" <(echo "$units") || continue
   [ -z "${IDS:-}" ] || grep -qw "$id" <<<"$IDS" || continue
-  { grep -E "^$test\s" dv/mutants/tests.txt || true; } | sed 's/$/ +STOP_ON_ERROR/' >"$out/$id.list"
+  { grep -E "^$test\s" "$test_lines" || true; } | sed 's/$/ +STOP_ON_ERROR/' >"$out/$id.list"
   printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
 done | xargs -0 -n 6 -P "$jobs" bash -c 'run_mutant "$@"' _ | sort | tee "$out/results.txt"
 
