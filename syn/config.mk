@@ -45,6 +45,12 @@ export PLACE_DENSITY ?= 0.55
 export HOLD_SLACK_MARGIN ?= 10
 export NUM_CORES ?= 3
 export PRE_CTS_TCL = $(CZA_ROOT)/syn/hold_repair.tcl
+
+# the flow's CTS arguments plus -no_insertion_delay, which puts the RAM macros on the same tree
+# as the flip-flops. by default CTS builds them a tree of their own and pads the faster tree
+# with delay buffers sized from placement estimates, although the fakeram Liberty gives the
+# macros no internal clock delay to balance against
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
 export PRE_GLOBAL_ROUTE_TCL = $(CZA_ROOT)/syn/hold_repair.tcl
 
 # at 40 percent the hold buffers on the slot RAM write data found no free sites next to the macros
@@ -62,6 +68,23 @@ endif
 # about 4,000 port bits, so the core is sized for the pins rather than the cells
 ifeq ($(DESIGN_NAME),cza_cmd_processor)
 export CORE_UTILIZATION = 25
+endif
+
+# pieces of the command processor and the update engine, each at shipped parameters. the die
+# edge holds about ten pin slots per micron, so the pin-heavy ones get a core sized for their
+# ports (cleanup 7,211 port bits on 8,209 cells, bank channel 7,590 on 14,711, CAM lookup 1,484
+# on 4,742)
+ifeq ($(DESIGN_NAME),cza_cleanup)
+export CORE_UTILIZATION = 1.5
+endif
+ifeq ($(DESIGN_NAME),cza_bank_channel)
+export CORE_UTILIZATION = 2
+endif
+ifeq ($(DESIGN_NAME),cza_cam_lookup)
+export CORE_UTILIZATION = 25
+endif
+ifneq ($(filter cza_init_walk cza_generation,$(DESIGN_NAME)),)
+export CORE_UTILIZATION = 10
 endif
 
 # units too large for one layout run are built smaller; -G replaces the whole configuration

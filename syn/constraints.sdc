@@ -3,6 +3,35 @@ set clk_port [get_ports clk_i]
 
 create_clock -name clk_i -period $clk_period $clk_port
 
+# port delays are measured from the clock at one flip-flop of the unit (-reference_pin), because
+# in the full design every port is driven or captured by a register on the same clock tree.
+# before CTS that clock is ideal, after CTS it carries the propagated insertion delay at each
+# corner, for min and max alike. a virtual clock with a fixed latency would fit one corner only
+# (cza_cmd_frontend: 135-145 ps at WC, 76-81 ps at BC), and it would need -source latency,
+# because the flow makes every clock propagated after CTS, which drops network latency.
+set reference_pin ""
+set flops {}
+foreach cell [all_registers -edge_triggered] {
+  # flip-flops only, the macros are a separate sink group in CTS
+  if {[string match DFF* [get_property $cell ref_name]]} {
+    lappend flops [list [get_full_name $cell] $cell]
+  }
+}
+# the first by name, so that every stage of a run picks the same one, and one without a bus
+# index if there is one, so that the name needs no escaping in the written SDC
+set plain [lsearch -all -inline -index 0 -not -glob $flops {*\[*}]
+if {[llength $plain]} {
+  set flops $plain
+}
+if {[llength $flops]} {
+  set reference_pin [get_pins -of_objects [lindex [lsort -index 0 $flops] 0 1] -filter "is_clock"]
+}
+# a unit without flip-flops (cza_cmd_decode) has no clock tree to match
+set io_reference [list -clock clk_i]
+if {$reference_pin ne ""} {
+  lappend io_reference -reference_pin $reference_pin
+}
+
 set data_inputs {}
 foreach port [all_inputs -no_clocks] {
   if {[get_name $port] ne "rst_ni"} {
@@ -10,12 +39,13 @@ foreach port [all_inputs -no_clocks] {
   }
 }
 
-# the clock at the ports is ideal while the clock inside is propagated, so the minimum input
-# delay carries an upstream clock tree insertion (about 100 ps) as well as clock-to-output
-set_input_delay -max 350 -clock clk_i $data_inputs
-set_input_delay -min 150 -clock clk_i $data_inputs
-set_output_delay -max 350 -clock clk_i [all_outputs]
-set_output_delay -min -50 -clock clk_i [all_outputs]
+# upstream clock-to-output and logic (max), and its fastest clock-to-output at BC (min)
+set_input_delay -max 350 {*}$io_reference $data_inputs
+set_input_delay -min 40 {*}$io_reference $data_inputs
+# downstream logic and setup (max), and its hold time of about 10 ps plus 10 ps of skew between
+# the two units' sinks (min)
+set_output_delay -max 350 {*}$io_reference [all_outputs]
+set_output_delay -min -20 {*}$io_reference [all_outputs]
 
 # rst_ni is asynchronous and its release is synchronised inside the block, so no path from the
 # port is timed

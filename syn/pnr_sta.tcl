@@ -58,8 +58,18 @@ foreach corner {WC BC} {
 }
 close $channel
 
-report_checks -path_delay max -group_path_count 3 -endpoint_path_count 1 -digits 1 \
-  > [file join $::env(REPORTS_DIR) layout_paths.txt]
-report_checks -path_delay min -group_path_count 3 -endpoint_path_count 1 -digits 1 \
-  >> [file join $::env(REPORTS_DIR) layout_paths.txt]
+# worst paths of each corner with their clock paths, and the clock arrival at the flip-flops
+# and the macros (cza_report_insertion, from hold_repair.tcl)
+set paths [file join $::env(REPORTS_DIR) layout_paths.txt]
+close [open $paths w]
+foreach corner {WC BC} {
+  foreach type {max min} {
+    report_checks -path_delay $type -group_path_count 3 -endpoint_path_count 1 -digits 1 \
+      -scenes [sta::find_scene $corner] -format full_clock_expanded >> $paths
+  }
+}
+source [file join [file dirname $::env(SDC_FILE)] hold_repair.tcl]
+set channel [open $paths a]
+cza_report_insertion $channel
+close $channel
 puts "wrote $report"

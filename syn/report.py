@@ -191,6 +191,12 @@ def report_layout(folder, design):
             print(f"{check:5s} {corner}      wns {worst:.1f} ps  tns {total:.1f} ps")
     print(f"drc           {drc}")
     print(f"unrouted      {figures['unrouted']}")
+    # a unit passes with every net routed, no router DRC violation and no negative worst
+    # slack of either check at either corner
+    met = (drc == 0 and figures["unrouted"] == 0
+           and all(figures[(check, corner)][0] >= 0
+                   for check in ("setup", "hold") for corner in ("WC", "BC")))
+    print(f"result        {'met' if met else 'missed'}")
 
 
 def main():
