@@ -138,7 +138,7 @@ reviewer who had no part in it, and the architecture carries each fix.
      - While packets wait, maintenance gets one issue slot and two RAM cycles in every 64
        cycles, and operations of a same-key chain read no RAM. The scan's pass bound and the
        minimum tick period follow from that rate.
-     - ``make test``: ``ct_single_flow``
+     - ``make test``: flow-table ``line_rate_aging``; bank unit bench ``throughput``
    * - T2
      - The scan checks an entry in row 200 one tick before it expires, and a creation then
        moves it to row 199, which the scan has just passed, so the entry expires almost two
@@ -148,7 +148,7 @@ reviewer who had no part in it, and the architecture carries each fix.
      - A moved entry gets the tests of the running walks. Past its timeout it is expired
        instead of moved, with its event, and during a flush a matching entry is removed
        instead.
-     - ``make test``: ``ct_relocate_expiry`` and ``ct_relocate_flush``; ``make model``
+     - ``make test``: flow-table ``relocation_aging`` and ``relocation_flush``, bank unit bench ``relocation_aging`` and ``relocation_flush``; ``make model``
    * - T3
      - 12,288 flows last seen in one tick and then no traffic. The idle banks scan a row pair
        every cycle, about 48 expiries per cycle against one event per cycle at the port, so
@@ -157,7 +157,7 @@ reviewer who had no part in it, and the architecture carries each fix.
      - Outside its guaranteed slot the scan issues a row pair only when its bank's event
        buffer has room for every expiry it can produce, and the guaranteed rate produces at
        most one expiry per cycle over all banks.
-     - ``make test``: ``ct_mass_expiry`` and ``ct_event_drops``
+     - ``make test``: flow-table ``mass_expiry`` and ``event_drops``
    * - T4
      - A SYN with commit waits in a bank queue under the old matrix while software disables
        the block and loads a new matrix into the empty table. The SYN creates its entry at
@@ -166,7 +166,7 @@ reviewer who had no part in it, and the architecture carries each fix.
      - The matrix is written only while the block is disabled, the table is empty, no
        request is in flight and no command is outstanding. Otherwise the write answers
        SLVERR and changes nothing, and ``STATE[3]`` shows when a write is allowed.
-     - ``make test``: ``ct_matrix_write``
+     - ``make test``: flow-table ``matrix``
    * - T5
      - The one-step relocation fails 35 of the 850 creations between 85% and 90% load, and
        with aging holding the occupancy a churn at 90% fails 6.9% of creations.
@@ -174,4 +174,4 @@ reviewer who had no part in it, and the architecture carries each fix.
      - Has-room flags per row in flops make the first step free of RAM reads, and a second
        step reads the eight alternate rows and checks their residents. The target is a
        steady-state figure: fewer than 0.1% of creations fail with the table held at 90%.
-     - ``make test``: ``ct_capacity``
+     - ``make test``: flow-table ``capacity``

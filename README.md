@@ -10,6 +10,11 @@ This is release 1.0, and the `VERSION` register reads 0x00010000. The release ha
 feature listed below. Its measured figures are in the table that follows, and the targets
 it misses, with the layouts that did not finish, are listed under known issues.
 
+The repository also holds a companion block that is still being built, the
+connection-tracking flow table (`cza_ct_top`), described in its own section below. It is
+usable alone and shares only the primitives with the lookup engine, which it does not
+change.
+
 ```
                  key (valid/ready)
                         |
@@ -44,9 +49,11 @@ it misses, with the layouts that did not finish, are listed under known issues.
 | `rtl/` | the design; `rtl/cza_acl.f` lists it in compile order, `cza_acl_top` is the top |
 | `rtl/pkg/` | `cza_pkg`: configuration struct, structs, codes, H3 generator |
 | `rtl/prim/` | RAM wrappers with simulation models and ASAP7 macro mapping, FIFO, reset synchronizer |
-| `sw/cza_acl_regs.h` | register header for software |
+| `rtl/ct/` | the connection-tracking flow table; `rtl/ct/cza_ct.f` lists it, `cza_ct_top` is its top |
+| `sw/cza_acl_regs.h`, `sw/cza_ct_regs.h` | register headers for software |
 | `dv/` | reference model, testbenches, tests, cover points, mutants, Murphi models, proof harnesses, gate-level checks |
-| `doc/` | specification, interface, verification, design review, update protocol model |
+| `dv/ct/` | the flow table's reference model, testbenches, tests, mutants and Murphi model |
+| `doc/` | specification, interface, verification, design review, update protocol model, and the flow table's `ct_spec.rst`, `ct_interface.rst` and `ct_verification.rst` |
 | `syn/` | elaboration script, flow configuration, SDC and report scripts |
 
 The behaviour is specified in `doc/spec.rst`, everything seen at the ports and registers in
@@ -92,12 +99,12 @@ Each of these runs in the top-level tests of `make test` at the shipped build un
 | lint (Verilator -Wall, slang), shipped build, range ends, middle and proof build | clean | clean | `make lint` |
 | elaboration (latch, loop, undriven, multiple drivers, reset values) | none | none | `make elab` |
 | probe generation, exactly once in order, 64-cycle latency (proof size) | proved | bounded proofs, depths 24, 30 and 75 | `make formal` |
-| Bloom no-negative property | proved | counters and filter proved by k-induction (k=3) against the live-entry contract, at the proof and shipped builds; the update engine's side not decided | `make formal` (`bloom_datapath`, `bloom_datapath_shipped`, `bloom`) |
+| Bloom no-negative property | proved | counters and filter proved by k-induction (k=3) against the live-entry contract, at the proof and shipped builds; the update engine's side bounded at depth 12, not decided | `make formal` (`bloom_datapath`, `bloom_datapath_shipped`, `bloom`) |
 | Murphi models of the update protocol | no error | no error, 3.1 million and 71,000 states (not rerun) | `make model` |
 | full design, ASAP7, 575 MHz, slow corner, before placement | no negative slack | worst slack +60.1 ps, total 0; 1,413,034 cells, 196 macros (162 fakeram7_256x256, 34 fakeregfile_128x64), 656,293 um2 | `make synth` |
 | gate-level `line_rate` (+RULES=64) on the synthesized 4/2/4 netlist | pass | pass, 1.000 keys/clock, 17 cycles | `make gate-sim` |
 | synthesized 4/2/4 netlist from X through reset | every control output known | known in all 1,000 cycles after reset | `make gate-reset` |
-| unit layouts at 575 MHz, WC and BC (table below) | routed, no DRC violation, no negative setup or hold slack | five units met, one missed on hold, five not finished | `make pnr` |
+| unit layouts at 575 MHz, WC and BC (table below) | routed, no DRC violation, no negative setup or hold slack | six units met, one missed on hold, four not finished | `make pnr` |
 
 The three bounded proofs replace the update engine's outputs with free values, so they hold
 for any command sequence. The latency proof assumes the output always ready and keys every
@@ -105,39 +112,163 @@ cycle, and at depth 75 only keys accepted in the first cycles reach an age of 64
 datapath proof and its contract are described in the verification document, *Bloom
 prefilter proof*.
 
+## Connection-tracking flow table
+
+The connection-tracking flow table (`cza_ct_top`) is the first companion block. It follows
+TCP, UDP, ICMP and other connections in a table of 16,384 entries: one request per clock
+carries a packet's zone, addresses, ports and TCP flags, and the block finds its
+connection, moves its TCP state, creates it when the request asks for it, and ages idle
+connections out with a timeout per state. It is usable alone, with its own file list
+(`rtl/ct/cza_ct.f`), configuration struct (`cza_ct_cfg_t` in `rtl/ct/cza_ct_pkg.sv`),
+register header (`sw/cza_ct_regs.h`) and documents (`doc/ct_spec.rst`,
+`doc/ct_interface.rst`, `doc/ct_verification.rst`). It shares only the RAM wrappers, the
+FIFO and the reset synchronizer with the lookup engine. The block is still being built:
+coverage, proofs and layout of it are not done, and the `VERSION` register reads
+0x00000001.
+
+```
+   request (valid/ready)
+       |
+   key intake: canonical endpoint order, orientation, sequence number, credits (2 stages)
+       |
+   keyed H3 hash over the 313-bit key: bank, row in way 0, row in way 1 (2 stages)
+       |
+   dispatcher: 8-deep queue per bank, sequence FIFO, maintenance slot per bank
+       |
+   bank engine x8: two single-port way RAMs of 256 rows x 4 slots, compare of 8 slots,
+       |           TCP state, creation, two-step relocation, aging scan, commands
+       +--> event buffer per bank --> event FIFO --> event (valid/ready)
+       |
+   in-order resolve: result FIFO per bank, selected in acceptance order
+       |
+   result (valid/ready)
+
+   AXI4-Lite --> command FIFO --> parser --> command processor --> bank maintenance slots
+                 response FIFO <--            registers, tick, timeouts, hash matrix
+```
+
+### Features
+
+Each of these runs in the block's top-level tests of `make test` at the shipped build
+unless noted.
+
+- Request, result and event streams with valid/ready and backpressure, results in
+  acceptance order.
+- Canonical key, so both directions of a connection find one entry, with the direction of
+  each packet from the creating packet's orientation.
+- Keyed H3 hash with the matrix in registers, written only while the block is disabled,
+  empty and idle (SLVERR otherwise).
+- Bank engine: same-key packets at one per clock without RAM reads, creation into the
+  emptier bucket, relocation in one or two steps from has-room flags, walk tests on moved
+  entries, table full leaving the table unchanged.
+- TCP state table of the specification in both directions, invalid packets, loose pickup,
+  UNREPLIED and REPLIED for other protocols.
+- Aging: tick prescaler, 16 timeout classes, a scan pass per tick through the maintenance
+  slots, expiry with events.
+- Events: creation and expiry, enables and drop counters per kind, sticky bits.
+- Commands over AXI4-Lite that never hold the bus: insert, delete, lookup, read by handle,
+  set mark, flush of the table or one zone, with the lookup engine's framing and error
+  rules and multi-word responses.
+- Registers: identification, configuration, control, state, tick, timeouts, matrix,
+  occupancy, FIFO levels, sticky bits and twelve counters.
+- Initialisation walk after reset, reset in mid-traffic, mid-command, mid-flush and
+  mid-relocation.
+- Ranges: 4 and 16 banks, 64 and 512 rows, an event FIFO of 16 entries.
+
+### Measured results
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| established flows, 12,288 connections, both directions, output ready | at least 0.95 results/clock, at most 64 cycles | 0.999 results/clock, 16 cycles | `make test` (`established`) |
+| one TCP flow at line rate with the scan expiring its bank and a command every 256 cycles | at least 0.95 results/clock | 0.992 results/clock | `make test` (`line_rate_aging`, 4 banks, 64 rows) |
+| connection setup, 12,288 connections by SYN, SYN-ACK and ACK | at least 0.95 results/clock, no failed creation | 0.999 results/clock, none failed | `make test` (`setup`) |
+| capacity, random keys to 85% | no failed creation | none failed (13,926 creations) | `make test` (`capacity`) |
+| churn at 90% occupancy | fewer than 0.1% of creations fail | 0.075% (3 of 4,000); 0.055% (22 of 40,000) in a longer run | `make test` (`capacity`; the longer run with `+CHURN=40000`) |
+| aging, 120 idle entries in six classes | expiry after the timeout and within two ticks of it | every expiry in tick t + timeout + 1, with its event | `make test` (`aging`) |
+| mass expiry, event port ready | no event lost | 1,433 of 1,433 | `make test` (`mass_expiry`) |
+| tests | all pass | 40 top-level lines and 18 unit-bench lines pass | `make test` |
+| lint (Verilator -Wall, slang), shipped build and four ranges | clean | clean | `make lint` |
+| elaboration | no latch, loop, undriven or multiply driven net | none | `make elab` |
+| Murphi model of the bank pipeline, six geometries | no error | no error, largest 788,512 states | `make model` |
+| mutants of the enabled units | every row killed | 14 rows of 9 units killed; 10 of the 30 drawn rows were also killed in units not yet enabled, 6 survive | `make mutants` |
+
+### Known issues
+
+- Coverage, formal proofs and layout of the block are not done yet, and `make coverage`
+  and `make formal` cover the lookup engine only.
+- The block has no synthesis figure yet. A `make synth` run of `cza_ct_top`
+  (hierarchical, ASAP7, 575 MHz, slow corner), on a machine loaded by layouts and tests,
+  was still mapping the bank modules with ABC after 90 minutes and was stopped, so its
+  cells, area and worst path are not known and no path has been fixed. The likely long
+  paths are the bank's issue stage (queue head, key compares and RAM address) and the scan
+  expiry test in the update stage.
+- Six mutants survive their tests, so five units are not yet in the mutant stage of CI
+  (`cza_ct_relocate`, `cza_ct_maint_slot`, `cza_ct_regs`, `cza_ct_cmd_proc`,
+  `cza_ct_bank_issue`). M19 shows that no test compares `COMMAND_ERRORS` with the model,
+  and M03 that the handle of an expiry event raised by a relocation's second-level entry is
+  not checked. M07 (the maintenance token's reset value) and M22 (the event room that the
+  idle-time scan reserves for a creating operation) change only timing inside the limits
+  of the specification. M05 and M18 change reset values that are overwritten before they
+  can be seen. None of them has been proved equivalent, and none is waived.
+- The maintenance slot's limit of two RAM cycles is not met by an insert command that
+  relocates, which runs its whole relocation, up to seven more RAM cycles, inside its slot.
+- A single flow whose own key is hit by a command in every maintenance slot runs at 0.895
+  results per clock in the bank unit bench, below the packets' share of 31/32, because a
+  command breaks the flow's same-key chain and the next packet waits for the write-back.
+  With a command every 256 cycles the flow keeps 0.992 (`line_rate_aging`).
+- The churn margin is thin: an earlier run with another key sequence failed 0.225% of
+  4,000 creations at 90% occupancy.
+- At the proof size (an event FIFO of 4 entries) the event port carries at most 0.8 events
+  per cycle, because the admission limit counts the five-stage event path. From 5 entries
+  on it carries one per cycle.
+- The testbench does not check the order of one bank's events, does not run reads by
+  handle in the same window as packets on that slot, and creates no entry in the zone of a
+  running flush. Its assertions are switched on after the first reset, and in Verilator an
+  output can hold its random initial value before the first clock edge when the reset is
+  low from time zero, because no reset edge is seen.
+
 ## Checks
 
 CI (`.ci/run`) starts `make formal` and `make elab` in the background, runs `make lint`,
 `make test`, `make coverage` and `make mutants` one after another, and then collects the two
-background stages. Each stage prints its time, and a failure in any of them fails CI. CI
-runs every formal task except the engine-level Bloom task and its cover, which are not
-decided.
+background stages. Each stage prints its wall time and the CPU seconds of all its
+processes, and a failure in any of them fails CI. CI runs every formal task except the
+engine-level Bloom cover task, and it runs the engine-level Bloom task bounded at depth 12.
+`make lint`, `make test`, `make elab` and `make mutants` cover both blocks, while `make
+coverage` and `make formal` cover the lookup engine only.
 
-`make test` builds each testbench configuration once, with line and branch coverage and
-the cover points, and runs every line of `dv/tests/tests.txt` and the two unit benches with
+`make test` runs the lookup engine's suite, then the flow table's suite with the bank's
+unit bench beside it, and each prints a line `N passed, N failed`. The lookup engine's
+runner builds each testbench configuration once, with line and branch coverage and the
+cover points, and runs every line of `dv/tests/tests.txt` and the two unit benches with
 assertions on and random initial state. Builds, compiles and tests share one job pool
 (`JOBS`, by default the number of cores), and the tests start longest first, by the CPU
-seconds kept in `dv/tests/test_times.txt`. The results are printed in list order, and the
-run ends with a line `N passed, N failed`. Only the shipped build is compiled with `-O1`.
-`make coverage` merges the data of the last `make test` and checks it against the targets,
-with the exclusions listed in `dv/coverage/exclusions.txt`.
+seconds kept in `dv/tests/test_times.txt`. Only the shipped build compiles its simulation
+code with `-O1`, and every build compiles its start-up code with `-O0`. `make coverage`
+merges the data of the last lookup run and checks it against the targets, with the
+exclusions listed in `dv/coverage/exclusions.txt`. The flow table's runner
+(`dv/ct/run_tests.sh`) builds its three configurations once each and runs every line of
+`dv/ct/tests/tests.txt`.
 
-The mutant table `dv/mutants/mutants.tsv` holds 30 deliberate test bugs, drawn once by
-`dv/mutants/draw.py`, each applied to a copy of the tree and run against the test the table
-names. Every unit with rows is in `dv/mutants/enabled.txt`, and two rows are waived as
-equivalent in `dv/mutants/waived.txt`.
+Each block has a mutant table of 30 deliberate test bugs, drawn once by
+`dv/mutants/draw.py` (`dv/mutants/mutants.tsv`, and `dv/ct/mutants/mutants.tsv` with
+`BLOCK=ct`). Each row of an enabled unit is applied to a copy of the tree and run against
+the test the table names, and a mutant run stops at the test's first error. In the lookup
+engine every unit with rows is enabled and two rows are waived as equivalent in
+`dv/mutants/waived.txt`. In the flow table the nine units whose rows are all killed are
+enabled (`dv/ct/mutants/enabled.txt`), and none is waived.
 
-One complete run of `.ci/run` on eight cores, with layout runs and a gate-level build
-beside it, passed in 2,520 s. The stages took the following times.
+One run of `.ci/run` on a clean clone with an empty HOME, on eight cores with a synthesis
+run beside it for most of its time, passed in 2,999 s. Its stages used 14,975 CPU seconds.
 
-| stage | time | notes |
-|---|---|---|
-| `make lint` | 66 s | |
-| `make test` | 2,052 s | 86 passed, 1 known failure |
-| `make coverage` | 3 s | |
-| `make mutants` | 399 s | 28 killed, 2 waived |
-| `make elab` | 104 s | in the background |
-| `make formal` | 1,815 s | in the background, the depth-75 latency task is the longest |
+| stage | wall time | CPU time | notes |
+|---|---|---|---|
+| `make lint` | 66 s | 150 s | both blocks, shipped builds and ranges |
+| `make test` | 2,062 s | 7,201 s | lookup 86 passed and 1 known failure; flow table 40 passed; bank unit bench 18 passed |
+| `make coverage` | 4 s | 3 s | |
+| `make mutants` | 867 s | 3,897 s | lookup 28 killed and 2 waived; flow table 14 of 14 enabled rows killed |
+| `make elab` | 222 s | 236 s | in the background |
+| `make formal` | 2,111 s | 3,488 s | in the background; `latency` 1,815 s and `bloom` 1,001 s of CPU |
 
 `make model` (Debian package rumur), `make synth`, `make pnr` and the gate-level checks
 (`make gates`) run outside CI.
@@ -156,19 +287,25 @@ entry-compare banks (about 25,000).
 `make pnr DESIGN_NAME=<unit>` places and routes one unit with the stock flow at both
 corners (`CORNERS = WC BC`), from `syn/config.mk` and `syn/constraints.sdc`, and
 `syn/report.py` reads the flow's reports. A unit that is too large for one run is built
-smaller through `syn/config.mk`. The runs below used two or three cores each on a shared
-machine, where 13,000 cells took close to two hours and 21,000 cells two and a half.
+smaller through `syn/config.mk`. The port delays are measured from the clock at one of the
+unit's own flip-flops, so after clock tree synthesis they carry the real insertion delay at
+each corner, as the registers that drive and capture the ports do in the full design. The
+command front end was laid out with the earlier SDC, which timed the ports from the ideal
+clock, and the Bloom filter with the current one and one clock tree for macros and
+flip-flops. Earlier runs used two or three cores each on a shared machine; the front end
+and the Bloom filter used eight cores on a machine loaded by other builds, and the front end
+took 2 hours 19 minutes.
 
 | unit | build | cells | setup WC / BC (ps) | hold WC / BC (ps) | result |
 |---|---|---|---|---|---|
 | `cza_default_table` | shipped | 391 and 2 macros | +778.5 / +996.7 | +46.6 / +53.4 | met |
 | `cza_mask_hash` | 2 tuples | 12,500 | +1,058.6 / +1,214.4 | +35.3 / +23.5 | met |
-| `cza_bloom_filter` | 4 tuples, before its write request was registered | 5,227 and 4 macros | +1,048.0 / +1,213.7 | +31.7 / +20.7 | met |
+| `cza_bloom_filter` | 4 tuples | 4,381 and 4 macros | +935.6 / +1,176.4 | +17.8 / +5.7 | met |
 | `cza_overflow_cam` | 4 entries | 16,099 | +338.0 / +669.3 | +52.2 / +26.4 | met |
 | `cza_reorder_resolve` | 32 tuples, 4 banks | 21,508 | +559.2 / +898.8 | +59.1 / +24.7 | met |
 | `cza_entry_compare` | shipped, 8 slot macros | 23,788 after synthesis | positive | -250 at WC, -313 in the second attempt | missed |
-| `cza_cmd_frontend` | shipped | 21,730 | +308 at WC after global route | none after global route | stopped in detailed route, memory |
-| `cza_bloom_counters` | 8 tuples, 4 banks | 9,695 and 16 macros | -23.3 at WC after global route | -95 at WC after repair | not finished |
+| `cza_cmd_frontend` | shipped | 22,755 | +276.7 / +1,042.3 | +55.7 / +36.1 | met |
+| `cza_bloom_counters` | 8 tuples, 4 banks | 9,695 and 8 macros | -23.3 at WC after global route (first attempt) | -95 at WC after repair (first attempt) | not finished in two attempts |
 | `cza_bank_dispatch` | 2 tuples, 2 banks | 52,507 | | | too large, stopped in placement |
 | `cza_cmd_processor` | 4 tuples, 2 banks, 4 CAM entries | 35,165 and 2 macros | | | too large, stopped in placement |
 | `cza_update_engine` | 4 tuples, 2 banks, 4 CAM entries | 64,167 | | | too large, not run |
@@ -192,33 +329,45 @@ functions.
   specification sets no bound on command latency.
 - The Bloom no-negative property is decided only for the Bloom counters and filter. That
   the update engine keeps every visible slot inside its entry's live window is checked on
-  the RTL only by the bounded `bloom` task of `make formal`, which is not decided, so `make
-  formal` with all tasks fails and CI leaves that task out. Its harness starts from any
-  table state that meets the Bloom invariant, with the hash abstracted and one watched Bloom
-  bit. On the current RTL it found no failure up to step 15 of 40 and was stopped at step 16
-  after 45 minutes. The protocol side is checked by the Murphi message model, and the
-  property is asserted in every simulation run.
+  the RTL by the `bloom` task of `make formal`, which CI runs bounded at depth 12: no
+  failure in the first 12 cycles from any table state that meets the Bloom invariant. Two
+  attempts to decide it failed. k-induction (k=6) fails its induction step from an engine
+  state that the invariant leaves free, and `abc pdr` on the 44,907-latch model gave no
+  result in 359 CPU seconds. Depth 12 is the largest that fits the CI budget. The protocol
+  side is checked by the Murphi message model, and the property is asserted in every
+  simulation run.
 - The unit layouts of `make pnr` are incomplete. The bank dispatcher (52,507 cells at 2
   tuples and 2 banks), the command processor (35,165 cells at 4/2/4) and the update engine
   (64,167 cells at 4/2/4) were too large to route in the time a run had on this machine, so
   the dispatcher's queues and update slots, the command processor with its table update,
   relocation, cleanup and CAM lookup, and the initialisation walk and generation logic have
-  no layout. The command front end (shipped) was stopped in detailed routing for lack of
-  memory, with +308 ps setup slack and no hold violation after global routing. The Bloom
-  counters (8/4/16) did not finish, and after global routing had -23.3 ps setup and -95 ps
-  hold slack at WC at the counter RAM pins, where the clock reaches the macros about 512 ps
-  after the flops.
+  no layout. Their pieces at shipped parameters were synthesized for layout, from 240 cells
+  (touched list) to 14,711 (one bank channel), and the table update (70,087 cells) is too
+  large for one run, but none was laid out. The dispatcher keeps each bank's queue and
+  update slot inline in a generate loop, so one bank of it cannot be laid out alone until
+  that loop body is its own module.
+- The Bloom counters (8/4/16) did not finish in two attempts. The first reached global
+  routing with -23.3 ps setup and -95 ps hold slack at WC at the counter RAM pins, where
+  the clock reached the macros about 512 ps after the flops. The second, with one clock
+  tree for macros and flip-flops, was stopped in global placement when its time ran out.
+  The cause of the skew is not known.
 - The entry-compare layout (`make pnr DESIGN_NAME=cza_entry_compare`) misses hold by 250 ps
   at WC (313 ps in the second attempt), at the slot RAM write data, after reaching positive
-  setup slack in both attempts. In the full design that data comes from a register of the
-  bank dispatcher on the same clock tree. The unit run models that register with a 150 ps
-  minimum input delay, while the clock reaches the macros about 350 ps late, so about 7,000
-  hold buffers were needed and detailed placement found no room for them. A layout of a
-  bank together with the dispatcher's register, or an input model that carries the clock
-  insertion delay, was not run.
+  setup slack in both attempts. Both attempts used the earlier SDC, which timed the ports
+  from the ideal clock with a 150 ps minimum input delay while the clock reached the macros
+  about 350 ps late. The current SDC measures the port delays from the clock at a unit
+  flip-flop, which is how the dispatcher's register drives that data in the full design,
+  but the unit has not been laid out with it.
 - The gate-level `line_rate` runs on a 4/2/4 netlist only. At 8/4/16 (379,382 cells)
   Verilator did not finish building the cell-level netlist within an hour.
-- CI misses its half-hour aim. The one complete run took 2,520 s on eight cores, with a
-  layout runs beside it, and its stages used about 2.7 CPU-hours, so a two-core machine would
-  need more than 80 minutes. The depth-75 latency proof alone takes about 30 minutes, and
-  `make test` cannot end sooner than the shipped build plus its longest test, `capacity`.
+- CI misses its half-hour aim and its budget of 100 minutes on two cores. The run above took
+  2,999 s on eight cores, and its stages used 14,975 CPU seconds (the CPU times that
+  `.ci/run` prints), so two cores would need at least 125 minutes even if both were busy
+  throughout. `make test` (7,201 CPU seconds) and `make mutants` (3,897) are the largest
+  stages. Compiling start-up code at `-O0` and stopping mutant runs at the first error
+  saved about 400 CPU seconds, and the Bloom datapath proofs now keep their RAMs as arrays
+  (234 CPU seconds to 14), but the flow table's suite and mutants and the bounded `bloom`
+  task (1,001 CPU seconds) were added. The CPU seconds were measured with a synthesis run
+  and, for part of the time, a layout beside CI, which inflates them. Verilator builds
+  each of the 16 entry-compare banks as separate code, about 35 of the 79 MB of C++ of the
+  shipped build.
