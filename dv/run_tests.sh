@@ -52,7 +52,7 @@ times=dv/tests/test_times.txt
 out=${OUT_DIR:-build/test}
 jobs=${JOBS:-$(nproc)}
 vflags=(--cc --exe --main --timing --prefix Vtb --assert -Wno-fatal -Wno-lint -Wno-style
-        --x-assign unique --x-initial unique lint/verilator.vlt)
+        --x-assign unique --x-initial unique lint/verilator.vlt dv/tb/cza_tb.vlt)
 # a few large compile units per build save the header parsing of many small ones; mutant
 # runs set OUTPUT_GROUPS=0 to keep the small files, which the compiler cache then finds
 groups=${OUTPUT_GROUPS:-$jobs}
@@ -117,10 +117,10 @@ while read -r name tuples banks cam args; do
     config=${config}_$(echo "${param#-G}" | tr -c 'A-Za-z0-9\n' '_' | tr 'A-Z' 'a-z')
   done
   if ! grep -qx "$config" "$out/built.txt"; then
-    # only the shipped build carries long runs, so the others compile unoptimised in about
-    # half the time
+    # the proof build carries only short runs, so it compiles unoptimised in half the time;
+    # the others run four times faster at -O1, which more than repays their longer compile
     build_opt=
-    [ "$config" = top_32_16_64 ] || [ -n "${OPT:-}" ] || build_opt=-O0
+    [[ $config != top_4_2_4* ]] || [ -n "${OPT:-}" ] || build_opt=-O0
     configure "$config" -f rtl/cza_acl.f -f dv/tb/cza_tb.f --top-module cza_tb_top \
       -GTUPLES="$tuples" -GBANKS="$banks" -GCAM_ENTRIES="$cam" "${params[@]}"
   fi
