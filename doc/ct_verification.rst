@@ -188,11 +188,89 @@ builds included.
 Cover points
 ============
 
-The figures of the tests show that each of these was reached: results of every status,
-creation of every kind (SYN, loose pickup, other protocols), one-step and two-step
-relocation, relocation removing an expiring entry, table full, expiry by the scan, events
-dropped for each kind, a packet and a command in the free-order window in both orders,
-command FIFO overflow, every command status, and reset in each phase.
+With ``COVERAGE=1`` the runner builds every configuration with line, branch and cover point
+coverage (``--coverage-line --coverage-user``) and writes one data file per test into
+``coverage/`` of its build folder. A run of the whole default list marks the folder
+complete. ``python3 dv/ct/coverage/report.py [RUN_DIR]`` merges the data of the run
+(``build/ct-dv/run`` by default) and fails when the run is missing or incomplete, when a
+file of the design, the testbench or the runner is newer than the run, when a test left no
+data, when a file of ``rtl/ct/`` is below 90 % of its lines or branches, or when a cover
+point was never hit. Code left out of the figures is listed with its reason in
+``dv/ct/coverage/exclusions.txt``.
+
+The cover points are in ``dv/ct/coverage/cza_ct_cover_points.sv``, bound into the bank,
+the top, the command processor and the register block. They sample ports of the units that
+the specification describes (the TCP unit, the update stage, the relocation, the issue
+stage and the event buffers of each bank), so they do not depend on how the bank's
+pipeline is built. Each label ends in ``_c``, and counts are summed over banks and builds.
+
+=====================================  ==========================================================
+cover point                            reached when
+=====================================  ==========================================================
+``tcp_original_<class>``,              a TCP packet hits an entry in a TCP state with flag class
+``tcp_reply_<class>``                  ``syn``, ``syn_ack``, ``fin``, ``ack``, ``rst`` or
+                                       ``none``, in the original or the reply direction (every
+                                       row of both transition tables)
+``invalid_<class>_strict``,            a packet of class ``syn``, ``syn_ack``, ``fin``, ``ack``
+``invalid_<class>_loose``              or ``none`` gets INVALID, with loose pickup off or on
+``miss_<class>_strict``,               a committing TCP packet of each of the six classes
+``miss_<class>_loose``                 misses, with loose pickup off or on
+``create_packet_free_slot``            a packet creates an entry in a free slot
+``create_other_protocol``              a packet of another protocol than TCP creates an entry
+``insert_free_slot``                   an insert creates an entry in a free slot
+``scan_expiry``                        a scan row pair expires an entry
+``expiry_batch_behind_queue``          an expiry batch is loaded behind a creation event in the
+                                       bank's event queue
+``relocation_one_step``,               a relocation moves a resident to its alternate row, or
+``relocation_two_steps``               a second-level entry and then a resident
+``relocation_expires_resident``,       a relocation removes the resident instead of moving it,
+``relocation_flushes_resident``        because it is past its timeout or matches the flush
+``relocation_removes_second``          a relocation removes the second-level entry instead
+``relocation_no_path``                 a relocation finds no path (table full)
+``forward_from_write_back``            a packet takes its rows from the W register
+``forward_from_last_write``            a packet takes its rows from the row pair written last
+``replay_after_relocation``            the operation cancelled by a relocation issues again
+``scan_slot_with_packets``,            a scan row pair or a command operation takes a
+``command_slot_with_packets``          maintenance slot while packets wait
+``idle_scan_waits_for_events``         a scan row pair waits with the queue empty because the
+                                       event buffer has room for fewer than eight events
+``result_<status>``                    a result of each of the five statuses is taken
+``bank_queue_full``,                   a bank queue, a result FIFO or the event FIFO is full
+``result_fifo_full``,
+``event_fifo_full``
+``create_event_dropped``,              an event of each kind is dropped
+``expire_event_dropped``
+``reset_with_requests``,               reset is asserted with requests in flight, with a
+``reset_in_command_payload``,          command's payload open, during a flush or during a
+``reset_in_flush``,                    relocation
+``reset_in_relocation``
+``<command>_ok``                       insert, delete, lookup, set mark, a read of a used and of
+                                       a free slot (``read_used_slot``, ``read_free_slot``),
+                                       and a flush of the table and of a zone (``flush_table``,
+                                       ``flush_zone``) answer OK
+``insert_exists``,                     insert answers EXISTS or FULL, and delete, lookup and set
+``insert_full``,                       mark answer NOT_FOUND
+``<command>_not_found``
+``status_<error>``                     a response with BAD_OPCODE, BAD_LENGTH, BAD_ARGUMENT and
+                                       ABORTED
+``matrix_write_refused``,              a matrix write is refused or accepted
+``matrix_write_accepted``
+``tick_period_change_running``,        ``TICK_PERIOD`` or a timeout is written while enabled
+``timeout_change_running``             with entries present
+``tick_period_refused``                a ``TICK_PERIOD`` below the minimum is refused
+``command_fifo_overflow``              a command word is written into a full command FIFO
+``stray_payload``                      a payload word arrives with no command open
+``multi_word_response_under_traffic``  a result word of a response with two or more result
+                                       words is read while requests are in flight
+=====================================  ==========================================================
+
+Two tests were added for points that the others miss. ``scan_creations`` creates flows at
+line rate with the event port held while the scan expires older flows of the same banks,
+and reaches the expiry batch behind a creation, dropped expiry events and a relocation that
+expires its resident. ``relocation_expiry`` aims at the last one by relocating in the rows
+that the scan reaches last, while a flow of the same bank keeps the scan to its guaranteed
+slots. The order of a packet and a command in the free-order window has no cover
+point, and the figures of ``packet_insert`` and ``packet_delete`` show both orders.
 
 Bank engine unit testbench
 ==========================

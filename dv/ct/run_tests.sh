@@ -23,6 +23,16 @@ fi
 vflags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique
         -CFLAGS "${OPT:--O1}" -j 2)
 
+# coverage: line, branch and cover points, one data file per test; the stamp marks a
+# complete run of the default list, and its time is that of the start
+coverage=${COVERAGE:-0}
+rm -rf "$out/coverage"
+if [ "$coverage" = 1 ]; then
+  vflags+=(--coverage-line --coverage-user)
+  mkdir -p "$out/coverage"
+  date +%s >"$out/coverage/started"
+fi
+
 build() {
   local name=$1 banks=$2 rows=$3 fifo=$4 inflight=$5 log=$out/$1.build.log
   rm -rf "${out:?}/$name"
@@ -46,6 +56,7 @@ run() {
     echo "FAIL $name ($label) not built" >"$out/results/$index.txt"
     return
   fi
+  [ "$coverage" != 1 ] || set -- "$@" "+verilator+coverage+file+$out/coverage/$label.dat"
   timeout "$timeout_seconds" "$sim" "$@" >"$log" 2>&1 || status=$?
   {
     cpu=$(sed -nE 's/^- Verilator: cpu ([0-9.]+) s.*/\1/p' "$log" | tail -n 1)
@@ -89,6 +100,7 @@ wait || true
 
 # tests in a pool
 index=0
+: >"$out/jobs.txt"
 for line in "${lines[@]}"; do
   index=$((index + 1))
   read -r name config args <<<"$line"
@@ -96,6 +108,7 @@ for line in "${lines[@]}"; do
   plusargs=(+TEST="$name" +verilator+rand+reset+2 +verilator+seed+1 +SEED=1)
   [ "$name" != model_selftest ] || plusargs=(+VECTORS=dv/ct/tests/cases/hash_vectors.txt)
   read -ra extra <<<"${args:-}"
+  echo "$name $label" >>"$out/jobs.txt"
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n || true; done
   run "$index" "$name" "$label" "$out/$config/sim" "${plusargs[@]}" ${extra[@]+"${extra[@]}"} &
 done
@@ -124,6 +137,10 @@ for i in $(seq "$index"); do
   esac
 done
 [ "$known_failed" -eq 0 ] || echo "$known_failed known failures"
+if [ "$coverage" = 1 ] && [ -z "${TESTS:-}" ] && [ -z "$only" ] && [ -z "${DUT_FILES:-}" ]; then
+  cp "$out/jobs.txt" "$out/coverage/jobs.txt"
+  mv "$out/coverage/started" "$out/coverage/complete"
+fi
 echo "simulation cpu time: $(cat "$out"/results/*.cpu | awk '{s += $1} END {printf "%.0f", s}') s"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

@@ -860,6 +860,7 @@ module cza_ct_tb_top #(
     `include "ct_tests_traffic.svh"
     `include "ct_tests_directed.svh"
     `include "ct_tests_commands.svh"
+    `include "ct_tests_cover.svh"
 
     task run_test();
       case (test_name)
@@ -890,7 +891,7 @@ module cza_ct_tb_top #(
         "matrix": test_matrix();
         "relocation_aging": test_relocation_aging();
         "relocation_flush": test_relocation_flush();
-        default: fail($sformatf("unknown test %s", test_name));
+        default: run_cover_test();
       endcase
     endtask
 

@@ -1,0 +1,97 @@
+#!/usr/bin/env python3
+"""Line, branch and cover-point report of the flow table's last coverage run."""
+import glob
+import importlib.util
+import os
+import subprocess
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.normpath(os.path.join(HERE, "../../.."))
+
+# the lookup engine's report, loaded under its own name
+_spec = importlib.util.spec_from_file_location("lookup_report", os.path.join(ROOT, "dv/coverage/report.py"))
+base = importlib.util.module_from_spec(_spec)
+_spec.loader.exec_module(base)
+
+FILE_LIST = "rtl/ct/cza_ct.f"
+RTL_PREFIX = "rtl/ct/"
+DEFAULT_RUN = "build/ct-dv/run"
+
+# files whose change makes the data stale
+SOURCES = ["rtl/ct", "rtl/prim", "dv/ct/tb", "dv/ct/tests", "dv/ct/model",
+           "dv/ct/coverage/cza_ct_cover_points.sv", "dv/ct/run_tests.sh"]
+
+
+def fail(message):
+    print("ERROR " + message)
+    print("COVERAGE FAIL: 1 problems")
+    sys.exit(1)
+
+
+def newer_sources(stamp):
+    limit = os.path.getmtime(stamp)
+    found = []
+    for source in SOURCES:
+        paths = [source] if os.path.isfile(source) else \
+            [os.path.join(folder, name) for folder, _, names in os.walk(source) for name in names]
+        found += [path for path in paths if os.path.getmtime(path) > limit]
+    return sorted(found)
+
+
+def check_data_files(jobs_path):
+    # the runner names a known failure by its test name or by its label
+    with open(base.KNOWN_FAILURES) as handle:
+        known = {text.split()[0] for text in handle if text.strip() and not text.startswith("#")}
+    with open(jobs_path) as handle:
+        jobs = [text.split()[:2] for text in handle if text.strip()]
+    if not jobs:
+        base.problem(f"{jobs_path}: no test listed")
+    for name, label in jobs:
+        if os.path.isfile(os.path.join(os.path.dirname(jobs_path), label + ".dat")):
+            continue
+        if name in known or label in known:
+            print(f"note: no coverage data from {label}, a known failure")
+        else:
+            base.problem(f"no coverage data from {label}")
+
+
+def main():
+    if len(sys.argv) > 2:
+        sys.exit("usage: report.py [RUN_DIR]")
+    os.chdir(ROOT)
+    run = sys.argv[1] if len(sys.argv) == 2 else DEFAULT_RUN
+    data = os.path.join(run, "coverage")
+    stamp = os.path.join(data, "complete")
+    if not os.path.isfile(stamp):
+        fail(f"no complete coverage run in {data}, run COVERAGE=1 bash dv/ct/run_tests.sh")
+    stale = newer_sources(stamp)
+    if stale:
+        fail(f"coverage data in {data} is older than {len(stale)} source files, first {stale[0]}")
+    if not os.path.isfile(os.path.join(data, "jobs.txt")):
+        fail(f"no list of the tests of the run in {data}")
+    inputs = sorted(glob.glob(os.path.join(data, "*.dat")))
+    if not inputs:
+        fail(f"no coverage data files in {data}")
+
+    merged = os.path.join(run, "merged.dat")
+    subprocess.run(["verilator_coverage", "--write", merged] + inputs, check=True)
+
+    # only the flow table's own files are counted
+    with open(FILE_LIST) as handle:
+        names = [text.strip() for text in handle if text.strip().startswith(RTL_PREFIX)]
+    file_list = os.path.join(run, "coverage_files.f")
+    with open(file_list, "w") as handle:
+        handle.write("\n".join(names) + "\n")
+
+    base.FILE_LIST = file_list
+    base.EXCLUSIONS = "dv/ct/coverage/exclusions.txt"
+    base.KNOWN_FAILURES = "dv/ct/tests/known_failures.txt"
+    base.COVER_POINTS = "dv/ct/coverage/cza_ct_cover_points.sv"
+    base.check_data_files = check_data_files
+    sys.argv = [sys.argv[0], merged, os.path.join(data, "jobs.txt")]
+    base.main()
+
+
+if __name__ == "__main__":
+    main()
