@@ -100,13 +100,17 @@ formal:
 	bash dv/formal/run.sh
 
 FLOW_HOME ?= /opt/orfs/flow
+# another top (DESIGN_NAME=cza_ct_bank), folder (SYNTH_HOME) or core count (NUM_CORES) can be given
+SYNTH_TOP = $(or $(DESIGN_NAME),$(TOP))
+SYNTH_HOME ?= build/synth
+NUM_CORES ?= $(shell nproc)
 SYNTH_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-  WORK_HOME=$(CURDIR)/build/synth NUM_CORES=$(shell nproc)
+  WORK_HOME=$(CURDIR)/$(SYNTH_HOME) NUM_CORES=$(NUM_CORES) DESIGN_NAME=$(SYNTH_TOP)
 
 synth:
 	$(SYNTH_FLOW) synth
 	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl
-	python3 syn/report.py synth build/synth/reports/asap7/$(TOP)/base $(TOP)
+	python3 syn/report.py synth $(SYNTH_HOME)/reports/asap7/$(SYNTH_TOP)/base $(SYNTH_TOP)
 
 # one unit per run, named by DESIGN_NAME, see syn/config.mk for the reduced builds
 PNR_HOME = $(CURDIR)/build/pnr/$(DESIGN_NAME)

@@ -106,3 +106,8 @@ CFG_cza_cmd_processor = $(call cza_cfg,4,2,4)
 ifneq ($(CFG_$(DESIGN_NAME)),)
 export VERILOG_TOP_PARAMS = CFG {$(CFG_$(DESIGN_NAME))}
 endif
+
+# connection-tracking flow table: its own file list for cza_ct_top and every cza_ct_ unit
+ifneq ($(filter cza_ct_%,$(DESIGN_NAME)),)
+CZA_FILE_LIST = $(CZA_ROOT)/rtl/ct/cza_ct.f
+endif
