@@ -132,10 +132,10 @@ module cza_ct_bank #(
   logic [WAYS-1:0] ram_enable;
   logic [WAYS-1:0] ram_write;
   logic [WAYS-1:0][ADDR_W-1:0] ram_address;
+  logic [WAYS-1:0][ADDR_W-1:0] room_address;
   cza_ct_pair_t ram_write_data;
 
   logic [WAYS-1:0][CFG.rows-1:0] room;
-  logic [WAYS-1:0] room_write;
   logic [WAYS-1:0] room_value;
 
   logic [ROW_W:0] init_row;
@@ -195,21 +195,21 @@ module cza_ct_bank #(
     .maint_issue_o(maint_issue_o)
   );
 
-  // way rams
+  // way rams; the has-room flags take room_address, which no read of the issue stage drives
   always_comb begin
     ram_enable = '0;
     ram_write = '0;
-    ram_address = '0;
+    room_address = '0;
     ram_write_data = w_rows;
     if (init_busy) begin
       ram_enable = '1;
       ram_write = '1;
-      ram_address = {WAYS{init_row[ADDR_W-1:0]}};
+      room_address = {WAYS{init_row[ADDR_W-1:0]}};
       ram_write_data = '0;
     end else if (relocate_busy) begin
       ram_enable = relocate_enable;
       ram_write = relocate_write;
-      ram_address = relocate_address;
+      room_address = relocate_address;
       for (int unsigned way = 0; way < WAYS; way++) begin
         if (relocate_far[way]) begin
           ram_write_data[way] = u_rows[way];
@@ -217,14 +217,15 @@ module cza_ct_bank #(
       end
     end else begin
       for (int unsigned way = 0; way < WAYS; way++) begin
-        if (w_valid && w_write[way]) begin
-          ram_enable[way] = 1'b1;
-          ram_write[way] = 1'b1;
-          ram_address[way] = ct_op_row(w_op, way[0])[ADDR_W-1:0];
-        end else if (issue && issue_op.source == SOURCE_RAM) begin
-          ram_enable[way] = 1'b1;
-          ram_address[way] = ct_op_row(issue_op, way[0])[ADDR_W-1:0];
-        end
+        ram_write[way] = w_valid && w_write[way];
+        ram_enable[way] = ram_write[way] || (issue && issue_op.source == SOURCE_RAM);
+        room_address[way] = ct_op_row(w_op, way[0])[ADDR_W-1:0];
+      end
+    end
+    ram_address = room_address;
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      if (!init_busy && !relocate_busy && !ram_write[way]) begin
+        ram_address[way] = ct_op_row(issue_op, way[0])[ADDR_W-1:0];
       end
     end
   end
@@ -242,7 +243,6 @@ module cza_ct_bank #(
       .read_data_o(read_data[way])
     );
 
-    assign room_write[way] = ram_enable[way] && ram_write[way];
     assign room_value[way] = ct_free_count(ram_write_data[way]) != '0;
   end
 
@@ -251,8 +251,8 @@ module cza_ct_bank #(
   ) u_room (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
-    .write_i(room_write),
-    .address_i(ram_address),
+    .write_i(ram_write),
+    .address_i(room_address),
     .room_i(room_value),
     .room_o(room)
   );

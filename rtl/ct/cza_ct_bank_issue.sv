@@ -76,6 +76,11 @@ module cza_ct_bank_issue #(
   logic same_w;
   logic forward_write;
   logic forward_last;
+  logic ahead_c;
+  logic w_busy;
+  logic packet_clear;
+  logic scan_clear;
+  logic command_clear;
   logic clear;
   logic room;
 
@@ -175,19 +180,39 @@ module cza_ct_bank_issue #(
     end
   end
 
-  // row hazards: only a packet of the same key may follow without a read
-  assign overlap_c = c_valid_i && !replay_i && overlaps(candidate, c_op_i);
-  assign overlap_u = u_valid_i && overlaps(candidate, u_op_i);
-  assign overlap_w = w_valid_i && overlaps(candidate, w_op_i);
-  assign same_c = c_valid_i && !replay_i && same_key(candidate, c_op_i);
-  assign same_u = u_valid_i && same_key(candidate, u_op_i);
-  assign same_w = w_valid_i && same_key(candidate, w_op_i);
+  // row hazards: only a packet of the same key may follow without a read. each kind of
+  // candidate is checked on its own and the choice comes last, because the choice waits for
+  // the event room sums and the ready inputs
+  assign ahead_c = c_valid_i && !replay_i;
+  assign w_busy = w_valid_i && |w_write_i;
 
-  assign forward_write = !replay_i && overlap_c && same_c && (!overlap_u || same_u)
+  assign overlap_c = ahead_c && overlaps(packet_op, c_op_i);
+  assign overlap_u = u_valid_i && overlaps(packet_op, u_op_i);
+  assign overlap_w = w_valid_i && overlaps(packet_op, w_op_i);
+  assign same_c = ahead_c && same_key(packet_op, c_op_i);
+  assign same_u = u_valid_i && same_key(packet_op, u_op_i);
+  assign same_w = w_valid_i && same_key(packet_op, w_op_i);
+
+  assign forward_write = take_packet && overlap_c && same_c && (!overlap_u || same_u)
                          && (!overlap_w || same_w);
-  assign forward_last = !replay_i && !overlap_c && overlap_u && same_u && (!overlap_w || same_w);
-  assign clear = replay_i
-                 || (!overlap_c && !overlap_u && !overlap_w && !(w_valid_i && |w_write_i));
+  assign forward_last = take_packet && !overlap_c && overlap_u && same_u
+                        && (!overlap_w || same_w);
+  assign packet_clear = !overlap_c && !overlap_u && !overlap_w && !w_busy;
+  assign scan_clear = !(ahead_c && overlaps(scan_op, c_op_i))
+                      && !(u_valid_i && overlaps(scan_op, u_op_i))
+                      && !(w_valid_i && overlaps(scan_op, w_op_i)) && !w_busy;
+  assign command_clear = !(ahead_c && overlaps(command_op, c_op_i))
+                         && !(u_valid_i && overlaps(command_op, u_op_i))
+                         && !(w_valid_i && overlaps(command_op, w_op_i)) && !w_busy;
+
+  always_comb begin
+    clear = replay_i;
+    if (take_maint) begin
+      clear = take_scan ? scan_clear : command_clear;
+    end else if (take_packet) begin
+      clear = packet_clear;
+    end
+  end
 
   // result and event room for a new packet
   assign packets_ahead = is_packet(c_valid_i, c_op_i) + is_packet(u_valid_i, u_op_i)
