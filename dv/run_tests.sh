@@ -53,8 +53,8 @@ out=${OUT_DIR:-build/test}
 jobs=${JOBS:-$(nproc)}
 vflags=(--cc --exe --main --timing --prefix Vtb --assert -Wno-fatal -Wno-lint -Wno-style
         --x-assign unique --x-initial unique lint/verilator.vlt dv/tb/cza_tb.vlt)
-# a few large compile units per build save the header parsing of many small ones; mutant
-# runs set OUTPUT_GROUPS=0 to keep the small files, which the compiler cache then finds
+# a few large compile units per build save the header parsing of many small ones; where a
+# compiler cache is installed, mutant runs set OUTPUT_GROUPS=0 to keep the small files it finds
 groups=${OUTPUT_GROUPS:-$jobs}
 [ "$groups" = 0 ] || vflags+=(--output-groups "$groups")
 mkdir -p "$out"

@@ -10,7 +10,7 @@ if [ "$block" = ct ]; then
   out=build/ct-mutants
 else
   folder=dv/mutants
-  out=build/mutants
+  out=${MUTANT_DIR:-build/mutants}
 fi
 table=$folder/mutants.tsv
 enabled=$folder/enabled.txt
@@ -21,6 +21,13 @@ rm -rf "$out"
 mkdir -p "$out"
 # one compiler cache for the baselines and every mutant copy
 export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
+# small generated files let the compiler cache find all but the mutated ones; without a cache,
+# one file per build compiles in two thirds of the time
+groups=1
+if command -v ccache >/dev/null; then
+  groups=0
+fi
+export groups
 
 run_mutant() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
@@ -50,7 +57,7 @@ run_mutant() {
   indent=$(sed -n "${target}p" "$copy/$file" | sed -E 's/^(\s*).*/\1/')
   NEW_LINE="$indent$new" LINE="$target" perl -i -pe 'if ($. == $ENV{LINE}) { $_ = "$ENV{NEW_LINE}\n" }' "$copy/$file"
   local verdict
-  (cd "$copy" && JOBS=1 OUTPUT_GROUPS=0 OPT=-O0 TEST_TIMEOUT=900 TESTS="$root/$out/$id.list" \
+  (cd "$copy" && JOBS=1 OUTPUT_GROUPS=$groups OPT=-O0 TEST_TIMEOUT=900 TESTS="$root/$out/$id.list" \
      ONLY="$test" run_suite "$test" >"$root/$out/$id.log" 2>&1) && verdict=SURVIVED || verdict=KILLED
   if grep -q "^BUILD FAIL" "$out/$id.log"; then
     verdict=NO_BUILD
@@ -94,7 +101,7 @@ if [ "$block" = ct ]; then
     bash dv/ct/run_tests.sh >"$out/baseline.log" 2>&1 || true
 else
   OUT_DIR="$out/baseline" TESTS="$root/$out/baseline.list" SKIP_UNITS=$skip_units OPT=-O0 \
-    JOBS="$jobs" OUTPUT_GROUPS=0 bash dv/run_tests.sh >"$out/baseline.log" 2>&1 || true
+    JOBS="$jobs" OUTPUT_GROUPS=$groups bash dv/run_tests.sh >"$out/baseline.log" 2>&1 || true
 fi
 for test in $tests; do
   if [ "$block" = ct ] && [ "$test" = unit_bank ]; then
