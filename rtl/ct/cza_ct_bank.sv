@@ -423,7 +423,9 @@ module cza_ct_bank #(
   // events
   assign event_push = (w_valid && w_create_event) || relocate_event_valid;
   assign event_push_data = relocate_event_valid ? relocate_event : w_event;
-  assign batch_load = u_valid && u_op.kind == KIND_SCAN && update_expired != '0;
+  // every scan row pair loads the batch, which is empty then, so that the expiry test does
+  // not reach the load enables of the batch rows
+  assign batch_load = u_valid && u_op.kind == KIND_SCAN;
 
   cza_ct_bank_events #(
     .BANK_INDEX(BANK_INDEX),
