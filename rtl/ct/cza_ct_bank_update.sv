@@ -56,13 +56,26 @@ module cza_ct_bank_update #(
   logic is_command;
   logic creates;
   logic [RESIDENTS-1:0] flush_mask;
+  logic [RESIDENTS-1:0] pick;
+  logic [RESIDENTS-1:0] place_mask;
+  logic [RESIDENTS-1:0] update_mask;
+  logic [RESIDENTS-1:0] clear_mask;
+  logic [RESIDENTS-1:0] mark_mask;
 
   assign is_packet = valid_i && op_i.kind == KIND_PACKET;
   assign is_scan = valid_i && op_i.kind == KIND_SCAN;
   assign is_command = valid_i && op_i.kind == KIND_COMMAND;
   assign hit = location_i.present;
 
-  assign selected = rows_i[location_i.way][location_i.slot];
+  // one-hot selects and slot writes, because indexed ones build shifters across both rows
+  always_comb begin
+    selected = '0;
+    for (int unsigned r = 0; r < RESIDENTS; r++) begin
+      pick[r] = {location_i.way, location_i.slot} == RESIDENT_W'(r);
+      selected = selected | (rows_i[r / SLOTS][r % SLOTS] & {ENTRY_W{pick[r]}});
+    end
+  end
+
   assign reply = op_i.swapped ^ selected.orientation;
 
   cza_ct_tcp u_tcp (
@@ -127,7 +140,10 @@ module cza_ct_bank_update #(
 
   always_comb begin
     retire_o = valid_i;
-    rows_o = rows_i;
+    place_mask = '0;
+    update_mask = '0;
+    clear_mask = '0;
+    mark_mask = '0;
     write_o = '0;
     location_o = location_i;
     new_entry_o = created;
@@ -146,7 +162,7 @@ module cza_ct_bank_update #(
     // new entry in a free slot, or a relocation when both buckets are full
     if (creates) begin
       if (room_any) begin
-        rows_o[create_way][create_slot] = created;
+        place_mask[{create_way, create_slot}] = 1'b1;
         write_o[create_way] = 1'b1;
         location_o = '{present: 1'b1, way: create_way, slot: create_slot};
         created_o = 1'b1;
@@ -183,7 +199,7 @@ module cza_ct_bank_update #(
         result_o.result.established = selected.established;
         result_o.result.mark = selected.mark;
       end else begin
-        rows_o[location_i.way][location_i.slot] = updated;
+        update_mask = pick;
         write_o[location_i.way] = updated != selected;
         result_o.result.status = RESULT_HIT;
         result_o.result.reply = reply;
@@ -199,7 +215,7 @@ module cza_ct_bank_update #(
         if (ct_past_timeout(rows_i[r / SLOTS][r % SLOTS], tick_i, timeouts_i)) begin
           expired_o[r] = 1'b1;
           removed_o[r] = 1'b1;
-          rows_o[r / SLOTS][r % SLOTS] = '0;
+          clear_mask[r] = 1'b1;
           write_o[r / SLOTS] = 1'b1;
         end
       end
@@ -217,7 +233,7 @@ module cza_ct_bank_update #(
         end
         MAINT_DELETE: begin
           if (hit) begin
-            rows_o[location_i.way][location_i.slot] = '0;
+            clear_mask = pick;
             write_o[location_i.way] = 1'b1;
             removed_o[{location_i.way, location_i.slot}] = 1'b1;
             location_o.present = 1'b0;
@@ -225,7 +241,7 @@ module cza_ct_bank_update #(
         end
         MAINT_SET_MARK: begin
           if (hit) begin
-            rows_o[location_i.way][location_i.slot].mark = op_i.mark;
+            mark_mask = pick;
             write_o[location_i.way] = 1'b1;
             response_o.entry.mark = op_i.mark;
           end
@@ -234,7 +250,8 @@ module cza_ct_bank_update #(
           response_o.status = MAINT_OK;
           response_o.handle = '{bank: BANK_W'(BANK_INDEX), way: op_i.way, row: op_i.row0,
                                 slot: op_i.slot};
-          response_o.entry = rows_i[op_i.way][op_i.slot];
+          // the compare stage sets a read's location to the slot it names
+          response_o.entry = selected;
         end
         MAINT_FLUSH_ROW: begin
           response_o.status = MAINT_OK;
@@ -243,7 +260,7 @@ module cza_ct_bank_update #(
           response_o.removed = 4'($countones(flush_mask));
           for (int unsigned r = 0; r < RESIDENTS; r++) begin
             if (flush_mask[r]) begin
-              rows_o[r / SLOTS][r % SLOTS] = '0;
+              clear_mask[r] = 1'b1;
               write_o[r / SLOTS] = 1'b1;
               removed_o[r] = 1'b1;
             end
@@ -254,5 +271,32 @@ module cza_ct_bank_update #(
       endcase
     end
   end
+
+  always_comb begin
+    for (int unsigned r = 0; r < RESIDENTS; r++) begin
+      rows_o[r / SLOTS][r % SLOTS] = rows_i[r / SLOTS][r % SLOTS];
+      if (clear_mask[r]) begin
+        rows_o[r / SLOTS][r % SLOTS] = '0;
+      end
+      if (mark_mask[r]) begin
+        rows_o[r / SLOTS][r % SLOTS].mark = op_i.mark;
+      end
+      if (update_mask[r]) begin
+        rows_o[r / SLOTS][r % SLOTS] = updated;
+      end
+      if (place_mask[r]) begin
+        rows_o[r / SLOTS][r % SLOTS] = created;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // combinational unit, so its check is immediate
+  always_comb begin
+    if (valid_i) begin
+      one_slot_change_a: assert ($countones(place_mask | update_mask | mark_mask) <= 1);
+    end
+  end
+`endif
 
 endmodule
