@@ -5,6 +5,9 @@ package cza_ct_model_pkg;
   localparam int unsigned M_KEY_BITS = 313;
   localparam int unsigned M_HASH_BITS = 22;
   localparam int unsigned M_TICK_MARGIN = 8;
+  // per row of a flush while packets wait, from the specification's pass bound
+  localparam int unsigned M_FLUSH_ROW_CYCLES = 158;
+  localparam int unsigned M_FLUSH_START_CYCLES = 96;
 
   typedef logic [M_HASH_BITS-1:0] m_matrix_t[M_KEY_BITS];
 
@@ -146,11 +149,27 @@ package cza_ct_model_pkg;
     cza_ct_entry_t entry;
     longint seen_lo;
     longint seen_hi;
+    bit flush_kept;
   } m_slot_t;
+
+  typedef enum int {
+    M_BY_PACKET, M_BY_COMMAND, M_BY_SCAN
+  } m_source_e;
+
+  // the bank operation that raised an event: its issue window, and its place in the order of
+  // its own source (acceptance cycle, command write cycle, or due tick and row of a scan;
+  // -1 when the scan's tick is not known)
+  typedef struct {
+    m_source_e source;
+    longint order;
+    longint first;
+    longint last;
+  } m_origin_t;
 
   typedef struct {
     cza_ct_event_t ev;
     longint due_tick;
+    m_origin_t origin;
   } m_event_t;
 
   typedef struct {
@@ -196,6 +215,15 @@ package cza_ct_model_pkg;
     bit flush_zone_only;
     logic [15:0] flush_zone;
     longint flush_removed;
+    longint flush_written = 64'h4000_0000_0000_0000;
+
+    // events matched since the testbench last looked, with the operation that raised each
+    cza_ct_event_t resolved_event[$];
+    m_origin_t resolved_origin[$];
+
+    // slots of the last relocation path, before the move
+    int path_resident = -1;
+    int path_second = -1;
 
     // operation context
     m_window_t op;
@@ -219,6 +247,7 @@ package cza_ct_model_pkg;
         slots[i].entry = '0;
         slots[i].seen_lo = 0;
         slots[i].seen_hi = 0;
+        slots[i].flush_kept = 1'b0;
       end
       m_reset_matrix(matrix);
       foreach (timeout[i]) timeout[i] = m_timeout_reset(i);
@@ -233,12 +262,16 @@ package cza_ct_model_pkg;
       expected.delete();
       early.delete();
       early_cycle.delete();
+      resolved_event.delete();
+      resolved_origin.delete();
       flush_running = 1'b0;
+      flush_written = 64'h4000_0000_0000_0000;
     endfunction
 
     static string count_names[] = '{"packets", "hits", "created", "full", "invalid", "misses",
                                     "expired", "create_events", "expire_events", "one_step",
-                                    "two_steps", "walk_expired", "walk_flushed"};
+                                    "two_steps", "walk_expired", "walk_flushed", "commands",
+                                    "command_errors", "flush_kept"};
 
     // time base
 
@@ -332,6 +365,7 @@ package cza_ct_model_pkg;
       empty.entry = '0;
       empty.seen_lo = 0;
       empty.seen_hi = 0;
+      empty.flush_kept = 1'b0;
       write_slot(index, empty);
     endfunction
 
@@ -347,6 +381,10 @@ package cza_ct_model_pkg;
     function bit present(int index);
       if (!slots[index].entry.valid) return 1'b0;
       if (gone_possible(index)) begin
+        if (expiry_seen(index)) begin
+          expire(index);
+          return 1'b0;
+        end
         if (present_possible(index)) begin
           if (due_lo(index) == due_hi(index) && op_tick() < due_lo(index)) return 1'b1;
           if (due_lo(index) == due_hi(index) && op_tick() > due_lo(index)) begin
@@ -369,7 +407,7 @@ package cza_ct_model_pkg;
       end
       // a running flush may already have passed the entry's row pair; it walks the rows
       // upwards, so the choice is the first row it has not reached
-      if (flush_running && flush_matches(index) && op.last >= flush_window.first) begin
+      if (flush_running && flush_matches(index) && op.last >= flush_window.first && !slots[index].flush_kept) begin
         if (!(-2 inside {touched})) touched.push_back(-2);
         if (!(row_of(index) inside {flush_rows})) flush_rows.push_back(row_of(index));
         if (!choice.exists(-2) || row_of(index) >= choice[-2]) return 1'b1;
@@ -378,6 +416,20 @@ package cza_ct_model_pkg;
         return 1'b0;
       end
       return 1'b1;
+    endfunction
+
+    // the entry's expiry event was taken before the operation was accepted, so the scan had
+    // removed it already
+    function bit expiry_seen(int index);
+      cza_ct_event_t ev;
+      ev.kind = EVENT_EXPIRE;
+      ev.handle = cza_ct_handle_t'(handle_of(index));
+      ev.key = slots[index].entry.key;
+      ev.orientation = slots[index].entry.orientation;
+      ev.state = slots[index].entry.state;
+      ev.mark = slots[index].entry.mark;
+      foreach (early[i]) if (early[i] == ev && early_cycle[i] < op.first) return 1'b1;
+      return 1'b0;
     endfunction
 
     // the tick the operation issued in; near a tick boundary the choice decides
@@ -423,7 +475,31 @@ package cza_ct_model_pkg;
 
     // events
 
-    function void add_event(cza_ct_event_kind_e kind, int index, longint due);
+    function m_origin_t op_origin();
+      m_origin_t origin;
+      origin.source = (op_kind == 0) ? M_BY_PACKET : M_BY_COMMAND;
+      origin.order = op.first;
+      origin.first = op.first;
+      origin.last = op.last;
+      return origin;
+    endfunction
+
+    // the scan row pair of the entry's due tick; it ends before the next tick
+    function m_origin_t scan_origin(int index);
+      m_origin_t origin;
+      origin.source = M_BY_SCAN;
+      origin.order = (due_lo(index) == due_hi(index)) ? due_lo(index) * 1024 + row_of(index) : -1;
+      origin.first = tick_start(due_lo(index)) - M_TICK_MARGIN;
+      origin.last = tick_start(due_hi(index) + 1) + M_TICK_MARGIN;
+      return origin;
+    endfunction
+
+    function void resolve(cza_ct_event_t ev, m_origin_t origin);
+      resolved_event.push_back(ev);
+      resolved_origin.push_back(origin);
+    endfunction
+
+    function void add_event(cza_ct_event_kind_e kind, int index, longint due, m_origin_t origin);
       m_event_t e;
       if (kind == EVENT_CREATE && !create_events) return;
       if (kind == EVENT_EXPIRE && !expire_events) return;
@@ -435,8 +511,10 @@ package cza_ct_model_pkg;
       e.ev.state = slots[index].entry.state;
       e.ev.mark = slots[index].entry.mark;
       e.due_tick = due;
+      e.origin = origin;
       foreach (early[i]) begin
         if (early[i] == e.ev) begin
+          resolve(e.ev, origin);
           if (kind == EVENT_EXPIRE && tick_at(early_cycle[i] + M_TICK_MARGIN) < due) begin
             errors.push_back($sformatf("expiry event of handle %h seen in tick %0d before its due tick %0d",
                                        e.ev.handle, tick_at(early_cycle[i]), due));
@@ -453,6 +531,7 @@ package cza_ct_model_pkg;
     function bit take_event(cza_ct_event_t ev, longint cycle);
       foreach (expected[i]) begin
         if (expected[i].ev == ev) begin
+          resolve(ev, expected[i].origin);
           expected.delete(i);
           return 1'b1;
         end
@@ -462,11 +541,11 @@ package cza_ct_model_pkg;
       return 1'b0;
     endfunction
 
-    function void expire(int index);
+    function void expire(int index, bit by_walk = 1'b0);
       longint due;
       due = due_lo(index);
       count["expired"]++;
-      add_event(EVENT_EXPIRE, index, due);
+      add_event(EVENT_EXPIRE, index, due, by_walk ? op_origin() : scan_origin(index));
       clear_slot(index);
     endfunction
 
@@ -478,7 +557,7 @@ package cza_ct_model_pkg;
     function bit walk_removes(int index);
       if (past_timeout(index)) begin
         count["walk_expired"]++;
-        expire(index);
+        expire(index, 1'b1);
         return 1'b1;
       end
       if (flush_running && flush_matches(index) && flush_hit()) begin
@@ -488,6 +567,25 @@ package cza_ct_model_pkg;
         return 1'b1;
       end
       return 1'b0;
+    endfunction
+
+    // an entry created during a flush in a row that the flush has certainly passed is kept; one
+    // in a row that it cannot have reached yet is left to it. The flush takes at most one row
+    // per cycle, and with packets waiting at least one in 158 cycles.
+    function void flush_front(int index);
+      m_slot_t value;
+      longint row;
+      row = row_of(index);
+      if (op.last < flush_written + row) return;
+      if (op.first > flush_written + M_FLUSH_START_CYCLES + M_FLUSH_ROW_CYCLES * (row + 1)) begin
+        value = slots[index];
+        value.flush_kept = 1'b1;
+        write_slot(index, value);
+        count["flush_kept"]++;
+        return;
+      end
+      errors.push_back($sformatf("handle %04h created in row %0d too close to the running flush's front to decide",
+                                 handle_of(index), row));
     endfunction
 
     // an operation that overlaps a flush may issue before it starts or after it ends
@@ -517,6 +615,8 @@ package cza_ct_model_pkg;
     function int place(int bank, int row0, int row1, m_slot_t value);
       int free0, free1, way, target, resident, other_way, other_row, second, second_target;
       int residents[8];
+      path_resident = -1;
+      path_second = -1;
       free0 = free_slots(bank, 0, row0);
       free1 = free_slots(bank, 1, row1);
       if (free0 > 0 || free1 > 0) begin
@@ -536,6 +636,7 @@ package cza_ct_model_pkg;
         other_row = int'(slots[resident].entry.alternate);
         target = lowest_free(bank, other_way, other_row);
         if (target < 0) continue;
+        path_resident = resident;
         if (!walk_removes(resident)) move_slot(resident, target, row_of(resident));
         count["one_step"]++;
         value.entry.alternate = 9'(r < 4 ? row1 : row0);
@@ -553,6 +654,8 @@ package cza_ct_model_pkg;
           if (!present(second)) continue;
           second_target = lowest_free(bank, 1 - other_way, int'(slots[second].entry.alternate));
           if (second_target < 0) continue;
+          path_resident = resident;
+          path_second = second;
           if (!walk_removes(resident)) begin
             if (!walk_removes(second)) move_slot(second, second_target, other_row);
             move_slot(resident, second, row_of(resident));
@@ -684,7 +787,8 @@ package cza_ct_model_pkg;
         return;
       end
       count["created"]++;
-      add_event(EVENT_CREATE, index, 0);
+      add_event(EVENT_CREATE, index, 0, op_origin());
+      if (flush_running && flush_matches(index) && op.last >= flush_window.first) flush_front(index);
       result.status = RESULT_CREATED;
       result.handle = cza_ct_handle_t'(handle_of(index));
       result.state = cza_ct_state_e'(state);
@@ -825,8 +929,10 @@ package cza_ct_model_pkg;
     longint saved_early_cycle[$];
     longint saved_count[string];
     longint saved_flush_removed;
+    int saved_resolved_size;
 
     function void save();
+      saved_resolved_size = resolved_event.size();
       saved_expected_size = expected.size();
       saved_early = early;
       saved_early_cycle = early_cycle;
@@ -841,6 +947,10 @@ package cza_ct_model_pkg;
       early_cycle = saved_early_cycle;
       count = saved_count;
       flush_removed = saved_flush_removed;
+      while (resolved_event.size() > saved_resolved_size) begin
+        void'(resolved_event.pop_back());
+        void'(resolved_origin.pop_back());
+      end
     endfunction
 
     function bit outcome_matches(const ref logic [31:0] seen[$]);
@@ -890,6 +1000,9 @@ package cza_ct_model_pkg;
           end else begin
             list = '{0, 1, 2};
           end
+          // the scan and the flush only move on, so the least progress that explains the
+          // outcome is taken first and a later operation can still find them further on
+          if (items[i] inside {-2, -3}) list.sort();
           values.push_back(list);
           total *= list.size();
         end
@@ -966,6 +1079,15 @@ package cza_ct_model_pkg;
       low = flush_removed;
       high = flush_removed;
       foreach (slots[i]) begin
+        // the scan pass of the entry's due tick has ended, so the flush finds its slot empty
+        if (slots[i].entry.valid && !present_possible(i)) begin
+          expire(i);
+          continue;
+        end
+        if (slots[i].flush_kept) begin
+          slots[i].flush_kept = 1'b0;
+          continue;
+        end
         if (!slots[i].entry.valid || !flush_matches(i)) continue;
         if (uncertain(i)) begin
           m_event_t e;
@@ -978,6 +1100,7 @@ package cza_ct_model_pkg;
             e.ev.state = slots[i].entry.state;
             e.ev.mark = slots[i].entry.mark;
             e.due_tick = -1;
+            e.origin = scan_origin(i);
             expected.push_back(e);
           end
         end else begin
@@ -988,6 +1111,7 @@ package cza_ct_model_pkg;
       end
       flush_removed = 0;
       flush_running = 1'b0;
+      flush_written = 64'h4000_0000_0000_0000;
     endfunction
 
     // removes every entry whose expiry pass has certainly ended some time ago

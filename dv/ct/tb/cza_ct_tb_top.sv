@@ -75,6 +75,13 @@ module cza_ct_tb_top #(
     longint accepted;
   } tb_packet_t;
 
+  typedef struct {
+    cza_ct_event_t ev;
+    longint cycle;
+    bit known;
+    m_origin_t origin;
+  } tb_event_record_t;
+
   class tb_command;
     logic [7:0] opcode;
     int length;
@@ -82,6 +89,9 @@ module cza_ct_tb_top #(
     logic [31:0] payload[$];
     bit key_command = 1'b0;
     cza_ct_key_t key;
+    int read_bank = -1;
+    int position = -1;
+    int racing = 0;
     bit aborted = 1'b0;
     bit refused = 1'b0;
     bit flush_zone_only;
@@ -152,6 +162,17 @@ module cza_ct_tb_top #(
     bit open_payload = 1'b0;
 
     bit aging_sweep = 1'b0;
+    bit streaming = 1'b0;
+
+    // events of each bank in arrival order, checked against the order of the operations
+    // that raised them once the model has matched them
+    tb_event_record_t bank_events[16][$];
+    longint order_time[16];
+    m_source_e order_source[16];
+    longint order_current[16];
+    longint order_last[16][3];
+    longint order_checked = 0;
+    longint order_switches = 0;
 
     function new(virtual cza_ct_tb_if tb_vif);
       vif = tb_vif;
@@ -163,6 +184,10 @@ module cza_ct_tb_top #(
     function void fail(string reason);
       errors++;
       if (errors <= 10) $display("ERROR cycle %0d: %s", cycle, reason);
+      if ($test$plusargs("STOP_ON_ERROR")) begin
+        $display("TEST FAIL %s: stopped at the first error", test_name);
+        $finish;
+      end
     endfunction
 
     function void figure(string text);
@@ -171,6 +196,77 @@ module cza_ct_tb_top #(
 
     function void model_errors();
       while (model.errors.size() > 0) fail(model.errors.pop_front());
+      while (model.resolved_event.size() > 0) begin
+        cza_ct_event_t ev;
+        m_origin_t origin;
+        int bank;
+        ev = model.resolved_event.pop_front();
+        origin = model.resolved_origin.pop_front();
+        bank = int'(ev.handle[15:12]);
+        for (int i = 0; i < bank_events[bank].size(); i++) begin
+          if (!bank_events[bank][i].known && bank_events[bank][i].ev == ev) begin
+            bank_events[bank][i].known = 1'b1;
+            bank_events[bank][i].origin = origin;
+            break;
+          end
+        end
+        check_event_order(bank, 1'b0);
+      end
+    endfunction
+
+    // event order of one bank
+
+    function void reset_event_order();
+      for (int bank = 0; bank < 16; bank++) begin
+        bank_events[bank].delete();
+        order_time[bank] = 0;
+        order_source[bank] = M_BY_PACKET;
+        order_current[bank] = -1;
+        for (int source = 0; source < 3; source++) order_last[bank][source] = -1;
+      end
+    endfunction
+
+    // a bank emits its events in operation order: each event's operation follows the one
+    // before it in its own source's order, and some issue cycle inside every operation's
+    // window keeps the cycles in event order. Events of one operation may leave in any order.
+    // With all set, events the model never matched are passed over.
+    function void check_event_order(int bank, bit all);
+      tb_event_record_t record;
+      longint issue;
+      bit same;
+      string kind;
+      while (bank_events[bank].size() > 0) begin
+        if (!bank_events[bank][0].known) begin
+          if (!all) return;
+          void'(bank_events[bank].pop_front());
+          continue;
+        end
+        record = bank_events[bank].pop_front();
+        kind = (record.ev.kind == EVENT_CREATE) ? "creation" : "expiry";
+        order_checked++;
+        same = record.origin.order < 0 ||
+               (record.origin.source == order_source[bank] && record.origin.order == order_current[bank]);
+        if (!same) begin
+          if (record.origin.order <= order_last[bank][record.origin.source]) begin
+            fail($sformatf("bank %0d: %s event of handle %04h taken in cycle %0d out of operation order (%s %0d after %0d)",
+                           bank, kind, record.ev.handle,
+                           record.cycle, record.origin.source.name(), record.origin.order,
+                           order_last[bank][record.origin.source]));
+          end
+          if (order_current[bank] >= 0 && record.origin.source != order_source[bank]) order_switches++;
+          order_last[bank][record.origin.source] = record.origin.order;
+          order_source[bank] = record.origin.source;
+          order_current[bank] = record.origin.order;
+        end
+        issue = (record.origin.first > order_time[bank]) ? record.origin.first : order_time[bank];
+        if (issue > record.origin.last) begin
+          fail($sformatf("bank %0d: %s event of handle %04h taken in cycle %0d comes from an operation issued in cycles %0d to %0d, before one in cycle %0d or later whose event came first",
+                         bank, kind, record.ev.handle,
+                         record.cycle, record.origin.first, record.origin.last, order_time[bank]));
+        end else begin
+          order_time[bank] = issue;
+        end
+      end
     endfunction
 
     // stimulus helpers
@@ -410,6 +506,19 @@ module cza_ct_tb_top #(
       return 1'b0;
     endfunction
 
+    // a key command meets the packets of its key, and a read by handle every packet of its bank
+    function bit races(tb_command command, tb_packet_t packet);
+      if (command.key_command) return command.key == packet.key;
+      if (command.read_bank >= 0) return bank_of_key(packet.key) == command.read_bank;
+      return 1'b0;
+    endfunction
+
+    function int bank_of_key(cza_ct_key_t key);
+      int bank, row0, row1;
+      model.locate(key, bank, row0, row1);
+      return bank;
+    endfunction
+
     function void check_result(tb_packet_t packet, cza_ct_result_t result);
       cza_ct_result_t expected;
       results++;
@@ -419,15 +528,16 @@ module cza_ct_tb_top #(
         measure_results++;
         if (cycle - packet.accepted > latency_max) latency_max = cycle - packet.accepted;
       end
-      // a command answered while packets of its key were in flight waits for their results
+      // a command answered while packets of its key were in flight waits for their results;
+      // packets accepted after its answer wait behind it until it is checked
       foreach (pending[i]) begin
-        if (pending[i].key_command && pending[i].key == packet.key && packet.accepted <= pending[i].answered) begin
+        if (races(pending[i], packet)) begin
           tb_command command;
           command = pending[i];
           command.deferred.push_back(packet);
           command.deferred_results.push_back(result);
           command.deferred_taken.push_back(cycle);
-          command.waiting--;
+          if (packet.accepted <= command.answered) command.waiting--;
           if (command.waiting == 0 && command.words_read) begin
             pending.delete(i);
             check_response(command);
@@ -437,7 +547,7 @@ module cza_ct_tb_top #(
         end
       end
       foreach (outstanding[i]) begin
-        if (outstanding[i].key_command && outstanding[i].written >= 0 && outstanding[i].key == packet.key) begin
+        if (races(outstanding[i], packet) && outstanding[i].written >= 0) begin
           outstanding[i].deferred.push_back(packet);
           outstanding[i].deferred_results.push_back(result);
           outstanding[i].deferred_taken.push_back(cycle);
@@ -471,6 +581,7 @@ module cza_ct_tb_top #(
     endfunction
 
     function void sink_events();
+      tb_event_record_t record;
       bit ready;
       ready = !event_hold && $urandom_range(1, 100) <= event_ready_percent;
       vif.event_ready = ready;
@@ -481,6 +592,10 @@ module cza_ct_tb_top #(
         expiry_tick.push_back(model.tick_at(cycle));
         expiry_cycle.push_back(cycle);
       end
+      record.ev = vif.event_data;
+      record.cycle = cycle;
+      record.known = 1'b0;
+      bank_events[int'(vif.event_data.handle[15:12])].push_back(record);
       void'(model.take_event(vif.event_data, cycle));
       if (checkpoint.size() > 0) begin
         replay_events.push_back(vif.event_data);
@@ -625,6 +740,10 @@ module cza_ct_tb_top #(
       command.opcode = opcode;
       command.payload = payload;
       command.length = payload.size();
+      if (opcode == OPCODE_READ && payload.size() == 1 && int'(payload[0][15:12]) < BANKS &&
+          int'(payload[0][10:2]) < ROWS) begin
+        command.read_bank = int'(payload[0][15:12]);
+      end
       return command;
     endfunction
 
@@ -643,6 +762,7 @@ module cza_ct_tb_top #(
         model.flush_zone_only = command.flush_zone_only;
         model.flush_zone = command.flush_zone;
         model.flush_removed = 0;
+        model.flush_written = 64'h4000_0000_0000_0000;
       end
       forget();
       outstanding.push_back(command);
@@ -658,6 +778,9 @@ module cza_ct_tb_top #(
         if (response != 2'b00) fail($sformatf("command %0d word %0d refused", command.tag, w));
       end
       command.written = cycle;
+      if (command.opcode == OPCODE_FLUSH && command.length == 1 && command.payload.size() == 1) begin
+        model.flush_written = cycle;
+      end
     endtask
 
     task wait_command(tb_command command, int limit = 100000);
@@ -686,13 +809,13 @@ module cza_ct_tb_top #(
         command = outstanding.pop_front();
         command.answered = cycle;
         command.waiting = 0;
-        if (command.key_command && !command.aborted) begin
-          foreach (inflight[i]) if (inflight[i].key == command.key) command.waiting++;
+        if ((command.key_command || command.read_bank >= 0) && !command.aborted) begin
+          foreach (inflight[i]) if (races(command, inflight[i])) command.waiting++;
         end
         if (command.opcode == OPCODE_FLUSH && command.length == 1 && !command.aborted) begin
           command.waiting = inflight.size();
         end
-        if (command.waiting > 0) pending.push_back(command);
+        if (command.waiting > 0 || command.key_command || command.read_bank >= 0) pending.push_back(command);
         command.response.delete();
         command.response.push_back(32'(header[7:0]));
         for (int w = 0; w < int'(header[15:8]); w++) begin
@@ -716,9 +839,12 @@ module cza_ct_tb_top #(
     function void check_response(tb_command command);
       string text;
       bit ok;
+      int last_position;
       ct_model trial;
       forget();
       command.status = cza_ct_status_e'(command.response[0][7:0]);
+      model.count["commands"]++;
+      if (command.response[0][7:0] != STATUS_OK) model.count["command_errors"]++;
       if (command.aborted) begin
         if (command.response.size() != 1 || command.response[0] != STATUS_ABORTED) begin
           fail($sformatf("command %0d: response %s, expected ABORTED", command.tag,
@@ -738,8 +864,14 @@ module cza_ct_tb_top #(
         return;
       end
 
-      // packets of the same key taken while the command ran may come before or after it
-      for (int position = 0; position <= command.deferred.size(); position++) begin
+      // packets of the same key taken while the command ran may come before or after it, and
+      // those accepted after its answer come after it
+      last_position = 0;
+      while (last_position < command.deferred.size() &&
+             command.deferred[last_position].accepted <= command.answered) begin
+        last_position++;
+      end
+      for (int position = 0; position <= last_position; position++) begin
         trial = (command.deferred.size() == 0) ? model : model.clone();
         ok = 1'b1;
         for (int p = 0; p <= command.deferred.size(); p++) begin
@@ -754,13 +886,15 @@ module cza_ct_tb_top #(
                                      command.deferred_results[p], expected);
           end
         end
-        if (ok || position == command.deferred.size()) begin
+        if (ok || position == last_position) begin
           if (!ok) begin
             fail($sformatf("command %0d (opcode %0d, %0d packets of its key in flight): response %s, expected%s",
                            command.tag, command.opcode, command.deferred.size(),
                            ct_model::words_text(command.response), text));
           end
           model = trial;
+          command.position = position;
+          command.racing = last_position;
           break;
         end
       end
@@ -814,6 +948,7 @@ module cza_ct_tb_top #(
       vif.rst_n = 1'b1;
       reset_released = cycle;
       model.reset(cycle);
+      reset_event_order();
     endtask
 
     task wait_ready(int limit = 20000);
@@ -855,11 +990,15 @@ module cza_ct_tb_top #(
         if (i > 4) break;
       end
       if (occupancy) reg_expect(REG_OCCUPANCY, 32'(model.occupancy()), "OCCUPANCY");
+      reg_expect(REG_COMMANDS, 32'(model.count["commands"]), "COMMANDS");
+      reg_expect(REG_COMMAND_ERRORS, 32'(model.count["command_errors"]), "COMMAND_ERRORS");
+      for (int bank = 0; bank < BANKS; bank++) check_event_order(bank, 1'b1);
     endtask
 
     `include "ct_tests_traffic.svh"
     `include "ct_tests_directed.svh"
     `include "ct_tests_commands.svh"
+    `include "ct_tests_order.svh"
     `include "ct_tests_cover.svh"
 
     task run_test();
@@ -891,6 +1030,10 @@ module cza_ct_tb_top #(
         "matrix": test_matrix();
         "relocation_aging": test_relocation_aging();
         "relocation_flush": test_relocation_flush();
+        "event_order": test_event_order();
+        "read_race": test_read_race();
+        "flush_create": test_flush_create();
+        "second_level_expiry": test_second_level_expiry();
         default: run_cover_test();
       endcase
     endtask
@@ -905,6 +1048,8 @@ module cza_ct_tb_top #(
     env = new(tb_if);
     if (!$value$plusargs("TEST=%s", env.test_name)) env.test_name = "none";
     if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
+    // the runner gives every line +SEED=1 first, so lines that differ only in seed use this one
+    if ($value$plusargs("STIMULUS_SEED=%d", seed)) void'($urandom(seed));
     if ($value$plusargs("WATCHDOG=%d", limit)) env.watchdog_limit = limit;
     // the design's immediate assertions see the random initial state before the first
     // clock edge, so they are switched on once reset has been applied

@@ -146,6 +146,8 @@ task expect_response(logic [15:0] tag, cza_ct_status_e status, int words = 0);
     reg_read(REG_RSP_LEVEL, level);
   end while (level == 0 && cycle - start < 5000);
   reg_read(REG_RSP_DATA, header);
+  model.count["commands"]++;
+  if (status != STATUS_OK) model.count["command_errors"]++;
   if (header[31:16] != tag || header[7:0] != status || (words >= 0 && header[15:8] != words)) begin
     fail($sformatf("response %h, expected tag %0d status %s with %0d words", header, tag, status.name(), words));
   end
@@ -251,8 +253,10 @@ task test_command_errors();
   reg_write(REG_STICKY, 32'h3);
   reg_expect(REG_RSP_LEVEL, 32'h0, "RSP_LEVEL after draining");
   reg_read(REG_COMMAND_ERRORS, value);
-  figure($sformatf("command errors: COMMAND_ERRORS reads %0d", value));
+  figure($sformatf("command errors: COMMAND_ERRORS reads %0d of %0d responses, model %0d", value,
+                   model.count["commands"], model.count["command_errors"]));
   poll_responses = 1'b1;
+  check_counters();
 endtask
 
 // reset in the middle of traffic, a command, a flush and a relocation
@@ -342,6 +346,7 @@ task test_first_cycle();
   hold_requests = 1'b1;
   repeat (3) @(negedge vif.clk);
   model.reset(cycle);
+  reset_event_order();
   forget();
   inflight.delete();
   vif.rst_n = 1'b1;

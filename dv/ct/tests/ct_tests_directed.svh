@@ -459,6 +459,12 @@ task test_full_queues();
   check_counters();
 endtask
 
+function int region_used(int way, int row);
+  int used = 0;
+  for (int slot = 0; slot < 4; slot++) used += model.slots[model.index_of(0, way, row, slot)].entry.valid;
+  return used;
+endfunction
+
 // relocation of entries in their expiry tick, close behind the scan
 task test_relocation_aging();
   m_matrix_t matrix;
@@ -480,9 +486,17 @@ task test_relocation_aging();
     // new keys at the start of the old keys' expiry tick and during its pass
     target = model.tick_start(model.tick_at(cycle) + 2) + 16 + round * 16 * ROWS;
     while (cycle < target) @(negedge vif.clk);
+    // aimed at bucket pairs that are both full, so that they relocate before the scan arrives
     batch.delete();
-    for (int id = 50; id < 62; id++) batch.push_back(region_key(round * 100 + id, $urandom_range(0, 3),
-                                                                $urandom_range(0, 3)));
+    for (int id = 50; id < 62; id++) begin
+      int row0, row1;
+      for (int attempt = 0; attempt < 20; attempt++) begin
+        row0 = $urandom_range(0, 3);
+        row1 = $urandom_range(0, 3);
+        if (region_used(0, ROWS - 4 + row0) == 4 && region_used(1, ROWS - 4 + row1) == 4) break;
+      end
+      batch.push_back(region_key(round * 100 + id, row0, row1));
+    end
     send(batch);
     drain(0);
   end
