@@ -93,6 +93,15 @@ matched later, and an expiry event is checked to arrive no earlier than the entr
 tick. Once a test has drained, the events that were never taken must equal the drop
 counters, and no event may remain without a cause.
 
+Once matched, each event is tagged with the operation that raised it: a packet (ordered by
+its acceptance cycle), a command (by the cycle of its last payload word) or a scan row pair
+(by due tick and row). The events of one bank must follow the order of their operations
+within each source, events of one operation may leave in any order, and an issue cycle must
+exist inside every operation's window that keeps the cycles in event order. A read by handle
+is tried at every position among the packets of its bank that race it, as a key command is
+among the packets of its key, and ``COMMANDS`` and ``COMMAND_ERRORS`` are compared with the
+responses at the end of each test.
+
 Checks
 ======
 
@@ -114,76 +123,99 @@ before the first clock edge.
 Tests
 =====
 
-=====================  ============================================================================
-test                   stimulus and checks
-=====================  ============================================================================
-``established``        12,288 connections of four protocols created at line rate, then 24,000
-                       packets of random connections in both directions with the result port
-                       ready: at least 0.95 results per clock, no result later than 64 cycles
-                       after acceptance, no failed creation
-``line_rate_aging``    one TCP flow at one packet per clock for three ticks at the minimum tick
-                       period, while 192 entries of its bank expire and a lookup is written
-                       every 256 cycles: at least 0.95 results per clock, every entry expired
-``setup``              12,288 TCP connections opened by SYN with commit, SYN-ACK and ACK,
-                       interleaved at one request per clock: at least 0.95 results per clock,
-                       every connection created and completed, no failed creation
-``capacity``           random keys fill 85 % of the table with no failure, then 90 %, then
-                       4,000 steps (1,500 below 16,384 entries) of delete and create at 90 %:
-                       fewer than 0.1 % of creations fail
-``aging``              entries of six timeout classes (timeouts of 1 to 3 ticks) created in three
-                       ticks at random phases: each expiry event arrives in tick
-                       ``t + timeout + 1`` and the entry lives between ``timeout`` and
-                       ``timeout + 2`` tick periods
-``both_directions``    back-to-back packets of 16 TCP and 16 UDP connections in both directions,
-                       through setup, data and close
-``simultaneous_open``  retransmitted SYN and simultaneous opens: one entry per connection
-``packet_insert``      an insert and a committing packet on one new key, 40 offsets
-``packet_delete``      a delete and packets of its key, 40 offsets
-``expiry_edge``        packets a few cycles before and after the start of an entry's expiry
-                       tick and during its scan pass
-``relocation``         rounds of 44 keys in a region of four row pairs (hash matrix written to
-                       place them), each creation followed by packets of earlier keys, until
-                       one-step and two-step paths have both occurred; moved entries report
-                       their new handles, and every slot of the region is read back
-``table_full``         both buckets full with no path: results FULL, insert FULL, region
-                       unchanged
-``event_drops``        event port held during 400 creations: taken plus dropped equals produced,
-                       sticky bit set and cleared; a disabled kind counts nothing
-``mass_expiry``        70 % of the table expires in one tick with the event port ready: no
-                       expiry event lost
-``tick_changes``       ``TICK_PERIOD`` below its minimum refused, period and timeout changed
-                       while entries age
-``enable_disable``     ``CONTROL[0]`` cleared and set with requests queued and in flight
-``invalid_tcp``        random flags on TCP connections with loose pickup off and on
-``backpressure``       random request gaps, result and event ports ready 5 % to 60 % of cycles
-``full_queues``        one bank at line rate with the result port held
-``commands``           every command and status: insert with valid and invalid states, EXISTS,
-                       NOT_FOUND, set mark seen by packets, delete, lookup, read of full, empty
-                       and out-of-range handles, zone and table flush
-``command_errors``     unknown opcodes, wrong lengths, abort by an early header, stray payload,
-                       command FIFO overflow with the response FIFO full
-``reset_traffic``      reset during traffic, during a command's payload, during a flush and
-                       during creations at 90 % occupancy; registers, FIFOs and table cleared
-``first_cycle``        every port driven in the first cycle after reset: registers answer during
-                       the walk, the request waits for its end
-``matrix``             matrix writes refused with entries present, with requests in flight and
-                       with a command open; three rekeys (disable, drain, flush, write, enable)
-                       under traffic
-``relocation_aging``   relocations in a region at the end of the scan's row order, from 16
-                       cycles after the start of the residents' expiry tick and during its
-                       pass: at least one relocation expires an entry instead of moving it
-``relocation_flush``   a zone flush while creations relocate entries of its zone, in a region
-                       at the last four rows so that the flush reaches it last; at least one
-                       moved entry is removed by the flush
-``registers``          reset values, read-only, write-only and reserved offsets, matrix and
-                       ``TICK_PERIOD`` rules
-=====================  ============================================================================
+=======================  ============================================================================
+test                     stimulus and checks
+=======================  ============================================================================
+``established``          12,288 connections of four protocols created at line rate, then 24,000
+                         packets of random connections in both directions with the result port
+                         ready: at least 0.95 results per clock, no result later than 64 cycles
+                         after acceptance, no failed creation
+``line_rate_aging``      one TCP flow at one packet per clock for three ticks at the minimum tick
+                         period, while 192 entries of its bank expire and a lookup is written
+                         every 256 cycles: at least 0.95 results per clock, every entry expired
+``setup``                12,288 TCP connections opened by SYN with commit, SYN-ACK and ACK,
+                         interleaved at one request per clock: at least 0.95 results per clock,
+                         every connection created and completed, no failed creation
+``capacity``             random keys fill 85 % of the table with no failure, then 90 %, then
+                         4,000 steps (1,500 below 16,384 entries) of delete and create at 90 %:
+                         fewer than 0.1 % of creations fail
+``aging``                entries of six timeout classes (timeouts of 1 to 3 ticks) created in three
+                         ticks at random phases: each expiry event arrives in tick
+                         ``t + timeout + 1`` and the entry lives between ``timeout`` and
+                         ``timeout + 2`` tick periods
+``both_directions``      back-to-back packets of 16 TCP and 16 UDP connections in both directions,
+                         through setup, data and close
+``simultaneous_open``    retransmitted SYN and simultaneous opens: one entry per connection
+``packet_insert``        an insert and a committing packet on one new key, 40 offsets
+``packet_delete``        a delete and packets of its key, 40 offsets
+``expiry_edge``          packets a few cycles before and after the start of an entry's expiry
+                         tick and during its scan pass
+``relocation``           rounds of 44 keys in a region of four row pairs (hash matrix written to
+                         place them), each creation followed by packets of earlier keys, until
+                         one-step and two-step paths have both occurred; moved entries report
+                         their new handles, and every slot of the region is read back
+``table_full``           both buckets full with no path: results FULL, insert FULL, region
+                         unchanged
+``event_drops``          event port held during 400 creations: taken plus dropped equals produced,
+                         sticky bit set and cleared; a disabled kind counts nothing
+``mass_expiry``          70 % of the table expires in one tick with the event port ready: no
+                         expiry event lost
+``tick_changes``         ``TICK_PERIOD`` below its minimum refused, period and timeout changed
+                         while entries age
+``enable_disable``       ``CONTROL[0]`` cleared and set with requests queued and in flight
+``invalid_tcp``          random flags on TCP connections with loose pickup off and on
+``backpressure``         random request gaps, result and event ports ready 5 % to 60 % of cycles
+``full_queues``          one bank at line rate with the result port held
+``commands``             every command and status: insert with valid and invalid states, EXISTS,
+                         NOT_FOUND, set mark seen by packets, delete, lookup, read of full, empty
+                         and out-of-range handles, zone and table flush
+``command_errors``       unknown opcodes, wrong lengths, abort by an early header, stray payload,
+                         command FIFO overflow with the response FIFO full
+``reset_traffic``        reset during traffic, during a command's payload, during a flush and
+                         during creations at 90 % occupancy; registers, FIFOs and table cleared
+``first_cycle``          every port driven in the first cycle after reset: registers answer during
+                         the walk, the request waits for its end
+``matrix``               matrix writes refused with entries present, with requests in flight and
+                         with a command open; three rekeys (disable, drain, flush, write, enable)
+                         under traffic
+``relocation_aging``     relocations in a region at the end of the scan's row order, from 16
+                         cycles after the start of the residents' expiry tick and during its
+                         pass: at least one relocation expires an entry instead of moving it
+``relocation_flush``     a zone flush while creations relocate entries of its zone, in a region
+                         at the last four rows so that the flush reaches it last; at least one
+                         moved entry is removed by the flush
+``registers``            reset values, read-only, write-only and reserved offsets, matrix and
+                         ``TICK_PERIOD`` rules
+``event_order``          one bank creates TCP entries in eight bursts from the start of the scan pass
+                         that expires its UDP entries, once with the event port always ready and once
+                         ready half the time: creation and expiry events must interleave
+``read_race``            60 reads by handle of one bank's slots while packets of that bank change
+                         the slot (TCP setup, a UDP reply, a creation into the empty slot and a
+                         reset of it): the read must be seen first and last at least once
+``flush_create``         a zone flush slowed by a flow that keeps its bank's queue busy, eight keys of
+                         the zone created just after the flush starts in the bank's last eighth of
+                         rows and eight created late in its first eighth: the late keys are kept, the
+                         early ones are removed and counted in the flush's total
+``second_level_expiry``  a region at the end of the scan's row order is filled until a new key needs a
+                         two-step path, the residents are refreshed a tick later and the new key
+                         arrives early in the tick in which the second-level entry is past its
+                         timeout: the expiry event carries the second-level entry's own handle, the
+                         resident takes that slot and the new key the resident's
+=======================  ============================================================================
 
 The list uses three builds: the shipped configuration, one with 4 banks, 64 rows and an
 event FIFO of 16 entries, and one with 16 banks, 512 rows and an event FIFO of 16 entries.
 The aging tests run in the 64-row build, where the minimum tick period is 16,384 cycles,
-and the main tests run again in the two range builds. The suite takes about 11 CPU minutes,
-builds included.
+and ``aging`` and ``line_rate_aging`` run again in the shipped build at its minimum of
+65,536 cycles. The main tests run again in the two range builds. The suite takes about 11
+CPU minutes, builds included. The lines of ``event_order``, ``read_race``, ``flush_create``,
+``second_level_expiry`` and of the aging tests in the shipped build carry their own cycle
+watchdog (``+WATCHDOG``) of about three times their length.
+
+``make ct-churn`` runs the list ``dv/ct/tests/churn.txt`` outside CI. It runs ``capacity``
+in the shipped build with 40,000 delete and create steps at 90 % occupancy (``+CHURN``) on
+each of three seeds (``+STIMULUS_SEED``, because every line already carries ``+SEED=1``),
+and each seed must keep the failed creations below 0.1 %.
 
 Cover points
 ============
@@ -417,10 +449,13 @@ with its reason.
 Limits of the testbench
 =======================
 
-* Tests do not create entries in the zone of a running flush, because the model does not
-  track which rows the flush has passed.
-* Reads by handle are not run in the same window as packets on the slot.
-* Events are matched by content, so the order of one bank's events is not checked.
+* An entry created in the zone of a running flush is decided only where the flush has
+  certainly passed its row (more than 96 + 158 x (row + 1) cycles after the flush's last
+  payload word, from the pass bound of the specification) or cannot have reached it (fewer
+  than ``row`` cycles after). A creation in between fails the test as undecidable.
+* Event order is checked against windows of issue cycles. An operation's window is that of
+  its packet or command, and a scan row pair's is the whole due tick, so the order of a scan
+  expiry against a packet in the same tick is only checked within that tick.
 * The scan's idle-time rule (room for eight expiries) is checked only through its effect:
   no scan expiry is ever dropped with the event port ready.
 * The unit testbench compares occupancy, counters and flush removals only as totals while
