@@ -47,13 +47,40 @@ task test_scan_creations();
   check_counters();
 endtask
 
+// whether every slot of a region row of bank 0 holds an entry in the model
+function bit region_row_full(int way, int row);
+  for (int slot = 0; slot < 4; slot++) begin
+    if (!model.slots[model.index_of(0, way, row, slot)].entry.valid) return 1'b0;
+  end
+  return 1'b1;
+endfunction
+
+// a pair of full region buckets with a resident whose alternate row has room, so that a
+// new key of that pair relocates in one step
+function bit one_step_pair(output int row0, output int row1);
+  for (row0 = 0; row0 < 4; row0++) begin
+    for (row1 = 0; row1 < 4; row1++) begin
+      if (!region_row_full(0, ROWS - 4 + row0) || !region_row_full(1, ROWS - 4 + row1)) continue;
+      for (int way = 0; way < 2; way++) begin
+        for (int slot = 0; slot < 4; slot++) begin
+          m_slot_t value;
+          value = model.slots[model.index_of(0, way, ROWS - 4 + (way ? row1 : row0), slot)];
+          if (!region_row_full(1 - way, int'(value.entry.alternate))) return 1'b1;
+        end
+      end
+    end
+  end
+  return 1'b0;
+endfunction
+
 // relocations in rows that the scan reaches last, while a flow of the same bank keeps the
-// scan to its guaranteed slots, so that residents past their timeout are still present
+// scan to its guaranteed slots from before the residents' expiry tick
 task test_relocation_expiry();
   m_matrix_t matrix;
   cza_ct_req_t batch[$];
   cza_ct_req_t stream;
   longint target;
+  int row0, row1, id;
   aging_sweep = 1'b1;
   region_matrix(matrix, ROWS - 4);
   write_matrix(matrix);
@@ -64,19 +91,25 @@ task test_relocation_expiry();
   send({stream});
   drain(0);
   stream.commit = 1'b0;
+  id = 0;
   for (int round = 0; round < 3; round++) begin
-    batch.delete();
-    for (int id = 0; id < 24; id++) batch.push_back(region_key(round * 100 + id, $urandom_range(0, 3),
-                                                               $urandom_range(0, 3)));
-    send(batch);
-    drain(0);
-    target = model.tick_start(model.tick_at(cycle) + 2) + 100;
+    // fill the region until a new key has to move a resident
+    while (!one_step_pair(row0, row1) && id < (round + 1) * 200) begin
+      send({region_key(id++, $urandom_range(0, 3), $urandom_range(0, 3))});
+      drain(0);
+    end
+    if (!one_step_pair(row0, row1)) begin
+      fail("no pair of full buckets with a one-step path in the region");
+      break;
+    end
+
+    // the flow starts before the tick boundary, and three new keys of the full pair follow it
+    target = model.tick_start(model.tick_at(cycle) + 2) - 300;
     while (cycle < target) @(negedge vif.clk);
     batch.delete();
-    for (int n = 0; n < 3600; n++) begin
+    for (int n = 0; n < 4000; n++) begin
       batch.push_back(stream);
-      if (n % 300 == 299) batch.push_back(region_key(round * 100 + 50 + n / 300, $urandom_range(0, 3),
-                                                     $urandom_range(0, 3)));
+      if (n >= 600 && n < 1500 && n % 300 == 0) batch.push_back(region_key(5000 + id++, row0, row1));
     end
     send(batch);
     drain(0);
