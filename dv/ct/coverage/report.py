@@ -57,10 +57,14 @@ def check_data_files(jobs_path):
 
 
 def main():
-    if len(sys.argv) > 2:
-        sys.exit("usage: report.py [RUN_DIR]")
+    # --fresh only checks that the data is complete and newer than the sources
+    arguments = sys.argv[1:]
+    fresh_only = arguments[:1] == ["--fresh"]
+    arguments = arguments[fresh_only:]
+    if len(arguments) > 1:
+        sys.exit("usage: report.py [--fresh] [RUN_DIR]")
     os.chdir(ROOT)
-    run = sys.argv[1] if len(sys.argv) == 2 else DEFAULT_RUN
+    run = arguments[0] if arguments else DEFAULT_RUN
     data = os.path.join(run, "coverage")
     stamp = os.path.join(data, "complete")
     if not os.path.isfile(stamp):
@@ -68,6 +72,9 @@ def main():
     stale = newer_sources(stamp)
     if stale:
         fail(f"coverage data in {data} is older than {len(stale)} source files, first {stale[0]}")
+    if fresh_only:
+        print(f"coverage data in {data} is complete and newer than the sources")
+        return
     if not os.path.isfile(os.path.join(data, "jobs.txt")):
         fail(f"no list of the tests of the run in {data}")
     inputs = sorted(glob.glob(os.path.join(data, "*.dat")))
