@@ -14,7 +14,8 @@ module cza_formal_harness
   input  logic [ROW_W-1:0]  watch_row_i,
   input  logic              watch_slot_i,
   input  logic [SEQ_W-1:0]  watch_seq_i,
-  input  cza_key_t          rule_key_i [2]
+  input  cza_key_t          rule_key_i [2],
+  input  logic              watch_key_i
 );
 
   localparam int unsigned TUPLES = CFG.tuples;
@@ -22,7 +23,7 @@ module cza_formal_harness
   localparam int unsigned ROWS = CFG.rows;
   localparam int unsigned ENTRIES = CFG.reorder_entries;
   localparam int unsigned COUNT_W = SEQ_W + 2;
-  localparam int unsigned AGE_W = 8;
+  localparam int unsigned AGE_W = $clog2(LATENCY_BOUND + 2);
 
   logic key_ready;
   logic result_valid;
@@ -138,37 +139,56 @@ module cza_formal_harness
   logic [COUNT_W-1:0] accepted_q;
   logic [COUNT_W-1:0] emitted_q;
   logic [COUNT_W-1:0] in_flight;
-  logic [AGE_W-1:0] cycle_q;
-  logic [AGE_W-1:0] accept_cycle_q [ENTRIES];
   logic watch_generation_q;
-  logic [SEQ_W-1:0] oldest_seq;
-  logic [AGE_W-1:0] oldest_age;
 
   assign accept = dut.key_accept;
   assign emit = dut.emit;
   assign emit_seq = dut.u_reorder_resolve.output_head.seq;
   assign in_flight = accepted_q - emitted_q;
-  assign oldest_seq = SEQ_W'(emitted_q);
-  assign oldest_age = cycle_q - accept_cycle_q[oldest_seq];
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       accepted_q <= '0;
       emitted_q <= '0;
-      cycle_q <= '0;
     end else begin
       accepted_q <= accepted_q + COUNT_W'(accept);
       emitted_q <= emitted_q + COUNT_W'(emit);
-      cycle_q <= cycle_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (accept) begin
-      accept_cycle_q[dut.alloc_seq] <= cycle_q;
-    end
     if (accept && (dut.alloc_seq == watch_seq_q)) begin
       watch_generation_q <= dut.generation;
+    end
+  end
+
+  // Any one key can be picked at its acceptance, which covers every key. It leaves when the
+  // keys counted ahead of it have been emitted and it is emitted itself. The age saturates one
+  // past the bound.
+  logic watching_q;
+  logic [COUNT_W-1:0] ahead_q;
+  logic [AGE_W-1:0] age_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      watching_q <= 1'b0;
+      ahead_q <= '0;
+      age_q <= '0;
+    end else if (watching_q) begin
+      if (emit) begin
+        if (ahead_q == '0) begin
+          watching_q <= 1'b0;
+        end else begin
+          ahead_q <= ahead_q - 1'b1;
+        end
+      end
+      if (age_q <= AGE_W'(LATENCY_BOUND)) begin
+        age_q <= age_q + 1'b1;
+      end
+    end else if (accept && watch_key_i) begin
+      watching_q <= 1'b1;
+      ahead_q <= in_flight - COUNT_W'(emit);
+      age_q <= AGE_W'(1);
     end
   end
 
@@ -239,8 +259,8 @@ module cza_formal_harness
 `endif
 
 `ifdef CZA_PROVE_LATENCY
-      if (in_flight != '0) begin
-        assert (oldest_age <= AGE_W'(LATENCY_BOUND));
+      if (watching_q) begin
+        assert (age_q <= AGE_W'(LATENCY_BOUND));
       end
 `endif
 

@@ -6,7 +6,7 @@ out=$root/build/formal
 limit=${FORMAL_TIMEOUT:-3600}
 # longest first, by the CPU seconds measured for each task; bloom_cover (depth 45) is not in
 # the default list, which is what CI runs
-tasks=${FORMAL_TASKS:-latency bloom generation bloom_datapath_shipped order bloom_datapath bloom_datapath_cover}
+tasks=${FORMAL_TASKS:-generation bloom latency order bloom_datapath_shipped bloom_datapath_cover bloom_datapath}
 jobs=${FORMAL_JOBS:-$(nproc)}
 export TMPDIR=/tmp
 
@@ -82,10 +82,11 @@ for task in $tasks; do
       "$work/config.sby")
     mode=$(awk '$1 == "mode" {print $2; exit}' "$work/config.sby")
     depth=$(awk '$1 == "depth" {print $2; exit}' "$work/config.sby")
+    skip=$(awk '$1 == "skip" {print $2; exit}' "$work/config.sby")
     case $mode in
       prove) bound="k=${depth:-20}" ;;
       cover) bound="depth ${depth:-20}" ;;
-      *) bound="bounded ${depth:-20}" ;;
+      *) bound="bounded ${depth:-20}${skip:+ from $skip}" ;;
     esac
   fi
 
