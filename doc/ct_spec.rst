@@ -659,11 +659,25 @@ it too, so that it cannot be starved. Every maintenance operation uses one issue
 read of both ways and at most one write-back of both ways, and ``maint_issue_o`` pulses
 once when it issues.
 
-Outside a guaranteed slot (no packet waiting) a scan row pair issues only when
-``event_free_i`` is at least eight more than the bank's events still in flight: the events
-in its queue and batch, the events emitted in this cycle and the two before, and two for
-every operation in flight that may create. A scan row pair also waits until the expiry
-batch of the previous one is empty.
+In the block ``maint_allow_i`` is high in every cycle in which no packet waits
+(``packet_valid_i`` low). While packets wait it is high from reset until the first
+maintenance issue that finds a packet waiting. From the next cycle it is low while packets
+wait, until the 64th cycle after the most recent maintenance issue, and it is then high
+until the next issue that finds a packet waiting. A maintenance operation that waits and
+is not held therefore issues exactly 64 cycles after the previous one while packets wait.
+In the first 64 cycles after reset no packet waits and the bank issues nothing, because the
+initialisation walk takes ``rows`` cycles (at least 64) and the intake accepts no request
+during it.
+
+Outside a guaranteed slot (no packet waiting) a scan row pair needs ``event_free_i`` to be
+at least eight more than the bank's events still in flight. These are the events in its
+queue and expiry batch, the events emitted in this cycle and the two before, two for each
+operation in C, U or W that may create (a packet with commit or an insert command) and two
+for a running relocation. Packets without commit, scan row pairs and the other commands
+reserve nothing. The row pair issues in the first cycle with that room
+unless a command waits, the bank is held (initialisation walk, relocation or replay), the
+expiry batch of the previous row pair is not empty, a scan row pair is in C or U, an
+operation in C, U or W uses one of its rows, or the operation in W writes.
 
 An insert that needs a relocation runs the whole relocation at once, inside its
 maintenance slot. It takes up to ten further cycles and seven further RAM cycles, during
