@@ -3,7 +3,7 @@ TOP := cza_acl_top
 FILES := rtl/cza_acl.f
 export TMPDIR := /tmp
 
-.PHONY: lint lint-shipped lint-ct test test-acl test-ct elab coverage mutants model formal synth pnr \
+.PHONY: lint lint-shipped lint-ct test test-acl test-ct elab coverage mutants model ct-churn formal synth pnr \
   gates gate-synth gate-sim gate-reset clean
 
 # the shipped build, then the ends of the parameter ranges and the proof build
@@ -92,6 +92,10 @@ elab:
 mutants:
 	status=0; bash dv/mutants/run_mutants.sh || status=1; \
 	BLOCK=ct bash dv/mutants/run_mutants.sh || status=1; exit $$status
+
+# churn at 90% occupancy on three seeds, 40,000 creations each, outside CI
+ct-churn:
+	TESTS=dv/ct/tests/churn.txt OUT_DIR=build/ct-churn bash dv/ct/run_tests.sh
 
 model:
 	status=0; bash dv/murphi/run.sh || status=1; bash dv/ct/murphi/run.sh || status=1; exit $$status
