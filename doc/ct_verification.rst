@@ -435,6 +435,167 @@ Bank pipeline model
 (``dv/ct/murphi/bank_pipeline.m``) with rumur in six geometries. What it checks and leaves
 out is given in the specification, Bank engine, Model of the pipeline.
 
+Proofs
+======
+
+``dv/ct/formal/run.sh`` runs the tasks of ``dv/ct/formal/cza_ct_formal.sby`` with
+SymbiYosys at ``CT_CFG_PROOF``, two at a time (``CT_FORMAL_JOBS``) and each under a time
+limit (``CT_FORMAL_TIMEOUT``, 1800 s), in ``build/ct-formal``. It prints one line per task
+with the result, engine, mode, depth, wall seconds and CPU seconds (user and system of sby,
+yosys and the solvers) and the total CPU, and it exits non-zero unless every task passed.
+Only a PASS in a task's status file counts. A task that is stopped or crashes is UNDECIDED,
+TIMEOUT or ERROR. ``CT_FORMAL_TASKS`` selects tasks, and the default list is the one CI runs.
+
+Every task is a bounded model check from reset with ``abc bmc3``. It shows that no trace of
+the given number of cycles breaks an assertion, and nothing about longer traces. ``abc pdr``
+on the top harness with the ``order`` checks was stopped after nine minutes without a
+result, and k-induction was not tried, because the harnesses hold no helper invariants.
+
+Harnesses
+---------
+
+``cza_ct_formal_harness`` places ``cza_ct_top`` with free request, result-ready and
+event-ready inputs and a free AXI4-Lite master whose address and data are held until taken.
+Two groups of internal signals are cut to free values, because the cycles they need are
+beyond any depth that fits the budget:
+
+* The parsed command at the command processor's input is free and held until the processor
+  takes it, so key commands, reads and flushes reach the banks within a few cycles instead
+  of after 13 bus writes.
+* The tick is a free value in every cycle, and a tick advance may fall in any cycle in which
+  no scan pass runs and that follows a cycle without an advance. The shortest real tick
+  period at this size is 1,024 cycles.
+
+The ``order`` task also cuts both hashes and the outputs of the way RAMs, because its checks
+hold for any rows and any table contents. The RAMs and the hash matrix then drop out of its
+model.
+
+``cza_ct_bank_formal_harness`` places one bank (``BANK_INDEX`` 1) with every input free,
+under these rules of its neighbours: every row is below ``rows``, reads and flush row pairs
+carry the same row in both fields, the opcode is one of the six maintenance operations, and
+``result_free_i`` and ``event_free_i`` do not exceed their FIFO sizes. The rows of every
+packet and key command come from an H3 hash of its key with a free matrix that stays
+constant, as the real matrix does while the table holds entries. The watched key is a free
+constant. A bank only compares, copies and hashes key fields, zones and marks, so the
+harness narrows the zone, the addresses, the ports and the mark to 8 bits: a run with fewer
+than 32 distinct keys maps one to one onto narrow keys whose address and port bits are
+linearly independent, and a free matrix then gives every key the rows it had.
+
+The bank harness keeps, from the write ports of the way RAMs, the valid slots and the slots
+that hold the watched key, and the last entry written for the watched key with its way, row
+and slot.
+
+Properties
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 14 16
+
+   * - task (summary title)
+     - property
+     - harness
+     - kind
+   * - ``order`` (``one_result_in_order``)
+     - a bank result is pushed only for a request in flight and only once per request, the
+       result at the port is the one the banks produced for the oldest request in flight,
+       and no more than ``inflight`` requests are in flight
+     - top
+     - bounded, depth 24
+   * - ``one_slot`` (``key_in_one_slot``)
+     - the watched key is in at most one valid slot of the bank in every cycle, relocations
+       included
+     - bank
+     - bounded, depth 12
+   * - ``last_write`` (``no_lost_update``)
+     - an operation of the watched key sees in U, from the RAM or forwarded, the entry last
+       written for it, at its way, row and slot, or sees it absent when it is absent
+     - bank
+     - bounded, depth 9
+   * - ``occupancy`` (``occupancy_and_relocation``)
+     - outside a relocation ``occupancy_o`` equals the number of valid slots, and at the end
+       of a relocation the watched key has one copy, or none when the relocation removed it
+     - bank
+     - bounded, depth 12
+   * - ``events`` (``no_event_drop_when_ready``)
+     - with the event port always ready, ``drop_o``, ``create_drops_o`` and
+       ``expire_drops_o`` stay zero
+     - top
+     - bounded, depth 26
+   * - ``bank_cover`` (``bank_paths_reached``)
+     - forwarding from one and two ahead for the watched key, one-step and two-step
+       relocation, table full, a relocation with the watched key present
+     - bank
+     - cover, depth 10, not in the default list
+   * - ``top_cover`` (``top_paths_reached``)
+     - an accepted request, a result at the port, a bank event and an event at the port
+     - top
+     - cover, depth 26, not in the default list
+
+The figures below are from one run of the default list, one task at a time, on the shared
+eight-core machine with a layout run beside it, so the wall seconds are inflated and the
+CPU seconds are the figure to compare.
+
+======================  ======  ========  =====  ===========
+task                    result  engine    depth  CPU seconds
+======================  ======  ========  =====  ===========
+``order``               PASS    abc bmc3  24     138
+``events``              PASS    abc bmc3  26     171
+``last_write``          PASS    abc bmc3  9      68
+``occupancy``           PASS    abc bmc3  12     70
+``one_slot``            PASS    abc bmc3  12     184
+total                                            631
+======================  ======  ========  =====  ===========
+
+The depths are the largest that keep the list near 800 CPU seconds. One cycle more roughly
+doubles or triples a task's solver time, and ``last_write`` at depth 10 ran for more than
+four minutes in its last cycle alone. A planted fault on a copy of the bank, in which a
+packet that forwards from one ahead takes the rows of two ahead, fails ``last_write`` in
+cycle 8.
+
+``bank_cover`` fails at depth 10, because its relocation covers cannot be reached there
+(next section).
+
+The specification states no bound on the latency of a result, for the proof size or any
+other, so no latency task runs.
+
+Reach of the bounds
+-------------------
+
+The covers show how far the bounds reach. In the top harness the first request is accepted
+in cycle 9, after the reset synchronizer and the initialisation walk. ``top_cover`` was
+stopped after eight minutes in cycle 10, before its later covers. In the bank harness the
+walk ends in cycle 4, the first operation issues in cycle 5 and writes back in cycle 8. An
+operation of the watched key first takes its rows from the operation one ahead in cycle 8
+and from the operation two ahead in cycle 9. A relocation needs nine creations in
+one bucket pair, and no relocation cover is reached within 10 cycles.
+
+The bounded tasks therefore leave these out, and the assertions in simulation cover them:
+
+* relocations of every kind, for ``one_slot``, ``last_write`` and ``occupancy``,
+* forwarding from two ahead, for ``last_write`` (depth 9),
+* more than a few results at the port, for ``order``,
+* a bank buffer filled by a long run of creations, for ``events``, which the event FIFO at
+  this size drains at four events in five cycles.
+
+Assertions in simulation
+------------------------
+
+``dv/ct/formal/cza_ct_properties_bind.sv`` binds the same properties as concurrent
+assertions into every simulation of ``dv/ct/tb/cza_ct_tb.f``:
+
+* ``cza_ct_properties_sva`` in ``cza_ct_top`` checks results against the bank results kept
+  by sequence number, and drops against a flag that is set when the event port holds a
+  valid event not ready and cleared when the event path is empty.
+* ``cza_ct_bank_properties_sva`` in every bank keeps a copy of the way RAMs from their write
+  ports. It checks that every entry written has one copy in its two candidate rows, that
+  the key of the operation in U has at most one, that the entry seen in U is the last one
+  written, that ``occupancy_o`` equals the valid slots outside a relocation, and that every
+  resident of a relocation and the new entry have one copy at its end unless removed.
+
+In simulation they check every key and every relocation that the tests reach, which the
+bounded tasks do not.
+
 Mutants
 =======
 
