@@ -21,16 +21,21 @@ if command -v ccache >/dev/null; then
 fi
 
 vflags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique
-        -CFLAGS "${OPT:--O1}" -j 2)
+        -j 2)
 
 # coverage: line, branch and cover points, one data file per test; the stamp marks a
 # complete run of the default list, and its time is that of the start
 coverage=${COVERAGE:-0}
 rm -rf "$out/coverage"
 if [ "$coverage" = 1 ]; then
-  vflags+=(--coverage-line --coverage-user)
+  # the start-up code registers every coverage point and takes minutes to optimise, so it
+  # builds at -O0
+  vflags+=(--coverage-line --coverage-user -MAKEFLAGS "OPT_FAST=${OPT:--O1}"
+           -MAKEFLAGS "OPT_GLOBAL=${OPT:--O1}" -MAKEFLAGS OPT_SLOW=-O0)
   mkdir -p "$out/coverage"
   date +%s >"$out/coverage/started"
+else
+  vflags+=(-CFLAGS "${OPT:--O1}")
 fi
 
 build() {

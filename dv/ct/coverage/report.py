@@ -3,6 +3,7 @@
 import glob
 import importlib.util
 import os
+import re
 import subprocess
 import sys
 
@@ -18,9 +19,10 @@ FILE_LIST = "rtl/ct/cza_ct.f"
 RTL_PREFIX = "rtl/ct/"
 DEFAULT_RUN = "build/ct-dv/run"
 
-# files whose change makes the data stale
-SOURCES = ["rtl/ct", "rtl/prim", "dv/ct/tb", "dv/ct/tests", "dv/ct/model",
-           "dv/ct/coverage/cza_ct_cover_points.sv", "dv/ct/run_tests.sh"]
+# files whose change makes the data stale: the runner, the model, the tests, both file
+# lists and every file and include folder that they name
+FILE_LISTS = ["rtl/ct/cza_ct.f", "dv/ct/tb/cza_ct_tb.f"]
+SOURCES = ["dv/ct/run_tests.sh", "dv/ct/model", "dv/ct/tests"] + FILE_LISTS
 
 
 def fail(message):
@@ -29,10 +31,29 @@ def fail(message):
     sys.exit(1)
 
 
+def sources():
+    found = list(SOURCES)
+    for file_list in FILE_LISTS:
+        with open(file_list) as handle:
+            for text in handle:
+                text = text.split("//")[0].strip()
+                found.append(text[len("+incdir+"):] if text.startswith("+incdir+") else text)
+    # files included by path from the repository root
+    for source in found:
+        if source.endswith((".sv", ".svh")) and os.path.isfile(source):
+            with open(source) as handle:
+                for name in re.findall(r'^\s*`include\s+"([^"]+)"', handle.read(), re.M):
+                    if os.path.isfile(name) and name not in found:
+                        found.append(name)
+    return [source for source in found if source]
+
+
 def newer_sources(stamp):
     limit = os.path.getmtime(stamp)
     found = []
-    for source in SOURCES:
+    for source in sources():
+        if not os.path.exists(source):
+            fail(f"{source} is missing")
         paths = [source] if os.path.isfile(source) else \
             [os.path.join(folder, name) for folder, _, names in os.walk(source) for name in names]
         found += [path for path in paths if os.path.getmtime(path) > limit]
