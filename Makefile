@@ -100,8 +100,9 @@ ct-churn:
 model:
 	status=0; bash dv/murphi/run.sh || status=1; bash dv/ct/murphi/run.sh || status=1; exit $$status
 
+# both blocks run even when the first one fails
 formal:
-	bash dv/formal/run.sh
+	status=0; bash dv/formal/run.sh || status=1; bash dv/ct/formal/run.sh || status=1; exit $$status
 
 FLOW_HOME ?= /opt/orfs/flow
 # another top (DESIGN_NAME=cza_ct_bank), folder (SYNTH_HOME) or core count (NUM_CORES) can be given
