@@ -227,7 +227,8 @@ complete. ``python3 dv/ct/coverage/report.py [RUN_DIR]`` merges the data of the 
 (``build/ct-dv/run`` by default) and fails when the run is missing or incomplete, when a
 file of the design, the testbench or the runner is newer than the run, when a test left no
 data, when a file of ``rtl/ct/`` is below 90 % of its lines or branches, or when a cover
-point was never hit. Code left out of the figures is listed with its reason in
+point was never hit. With ``--fresh`` it only checks that the run is complete and newer
+than those files. Code left out of the figures is listed with its reason in
 ``dv/ct/coverage/exclusions.txt``.
 
 The cover points are in ``dv/ct/coverage/cza_ct_cover_points.sv``, bound into the bank,
