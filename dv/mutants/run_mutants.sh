@@ -7,7 +7,7 @@ root=$PWD
 block=${BLOCK:-acl}
 if [ "$block" = ct ]; then
   folder=dv/ct/mutants
-  out=build/ct-mutants
+  out=${MUTANT_DIR:-build/ct-mutants}
 else
   folder=dv/mutants
   out=${MUTANT_DIR:-build/mutants}
@@ -15,6 +15,7 @@ fi
 table=$folder/mutants.tsv
 enabled=$folder/enabled.txt
 waived=$folder/waived.txt
+equivalent=$folder/equivalent.txt
 test_lines=$folder/tests.txt
 jobs=${JOBS:-$(nproc)}
 rm -rf "$out"
@@ -57,6 +58,13 @@ run_mutant() {
   indent=$(sed -n "${target}p" "$copy/$file" | sed -E 's/^(\s*).*/\1/')
   NEW_LINE="$indent$new" LINE="$target" perl -i -pe 'if ($. == $ENV{LINE}) { $_ = "$ENV{NEW_LINE}\n" }' "$copy/$file"
   local verdict
+  # a row proved equivalent runs its proof against the copy instead of a test
+  if grep -q "^$id\s" "$equivalent" 2>/dev/null; then
+    PROOF_DIR="$root/$out/proofs" bash "$folder/prove.sh" "$id" "$copy" >"$root/$out/$id.log" 2>&1 \
+      && verdict=PROVED || verdict=NOT_PROVED
+    echo "$id $verdict proof"
+    return
+  fi
   (cd "$copy" && JOBS=1 OUTPUT_GROUPS=$groups OPT=-O0 TEST_TIMEOUT=900 TESTS="$root/$out/$id.list" \
      ONLY="$test" run_suite "$test" >"$root/$out/$id.log" 2>&1) && verdict=SURVIVED || verdict=KILLED
   if grep -q "^BUILD FAIL" "$out/$id.log"; then
@@ -78,14 +86,16 @@ run_suite() {
   fi
 }
 export -f run_mutant run_suite
-export out root block
+export out root block folder equivalent
 
 # every named test must pass on the unchanged tree first, or no kill means anything; one
 # run builds each configuration once for all of them
 units=$(grep -v '^\s*#' "$enabled" | awk 'NF{print $1}')
-tests=$(grep -v '^#' "$table" | tail -n +2 | awk -F'\t' -v units="$units" '
-  BEGIN {n = split(units, list, /[ \n]+/); for (i = 1; i <= n; i++) wanted[list[i]] = 1}
-  $2 in wanted && (ids == "" || index(" " ids " ", " " $1 " ")) {print $7}' ids="${IDS:-}" | sort -u)
+proved=$(grep -v '^\s*#' "$equivalent" 2>/dev/null | awk 'NF{print $1}' || true)
+tests=$(grep -v '^#' "$table" | tail -n +2 | awk -F'\t' -v units="$units" -v proved="$proved" '
+  BEGIN {n = split(units, list, /[ \n]+/); for (i = 1; i <= n; i++) wanted[list[i]] = 1
+         n = split(proved, list, /[ \n]+/); for (i = 1; i <= n; i++) skip[list[i]] = 1}
+  $2 in wanted && !($1 in skip) && (ids == "" || index(" " ids " ", " " $1 " ")) {print $7}' ids="${IDS:-}" | sort -u)
 : >"$out/baseline.list"
 for test in $tests; do
   grep -E "^$test\s" "$test_lines" >>"$out/baseline.list" || true
@@ -129,8 +139,9 @@ done | xargs -0 -n 6 -P "$jobs" bash -c 'run_mutant "$@"' _ | sort | tee "$out/r
 total=$(wc -l <"$out/results.txt")
 killed=$(grep -c ' KILLED ' "$out/results.txt" || true)
 survivors=$(awk '$2 == "SURVIVED" || $2 == "TIMEOUT" {print $1}' "$out/results.txt" | grep -vxFf <(awk 'NF{print $1}' "$waived" 2>/dev/null) || true)
-echo "mutants: $total run, $killed killed, survivors not waived: ${survivors:-none}"
+proven=$(grep -c ' PROVED ' "$out/results.txt" || true)
+echo "mutants: $total run, $killed killed, $proven proved equivalent, survivors not waived: ${survivors:-none}"
 [ "$total" -gt 0 ] || { echo "no mutant ran"; exit 1; }
-broken=$(awk '$2 == "GONE" || $2 == "NO_BUILD" {print $1}' "$out/results.txt")
-[ -z "$broken" ] || echo "rows whose line is gone or that do not build: $broken"
+broken=$(awk '$2 == "GONE" || $2 == "NO_BUILD" || $2 == "NOT_PROVED" {print $1}' "$out/results.txt")
+[ -z "$broken" ] || echo "rows whose line is gone, that do not build or whose proof fails: $broken"
 [ -z "$survivors" ] && [ -z "$broken" ]

@@ -1,0 +1,18 @@
+module cza_ct_bank_issue_from_reset
+@PORTS@
+
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  cza_ct_bank_issue #(
+    .CFG(CFG),
+    .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) u_dut (
+    .*,
+    .rst_ni(rst_ni && started_q)
+  );
+
+endmodule
