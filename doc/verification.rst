@@ -201,8 +201,9 @@ Formal proofs
 SymbiYosys, longest first and at most one per core (``FORMAL_JOBS``), each under a time
 limit (``FORMAL_TIMEOUT``, 3600 s). Only a PASS in a task's status file counts. A task that
 is stopped or crashes is UNDECIDED, TIMEOUT or ERROR and fails the run. The summary gives
-each task's result, engine, mode, depth or k, wall seconds and CPU seconds (user and system
-of sby, yosys and the solvers), and the total CPU of the tasks that ran.
+each task's result, engine, mode, depth or k (with the first checked step where the task
+skips earlier ones), wall seconds and CPU seconds (user and system of sby, yosys and the
+solvers), and the total CPU of the tasks that ran.
 
 A ``bmc`` task is bounded: it shows that no trace of the given number of cycles from reset
 breaks an assertion, and nothing about longer traces. A ``prove`` task is k-induction with
@@ -221,10 +222,10 @@ the update engine's outputs cut to free values, so they hold for any command seq
      - engine
      - kind
    * - ``latency`` (``latency_bound_64``)
-     - the oldest key in flight is at most 64 cycles old, with the output ready, a key
-       offered every cycle and every tuple positive
+     - every key in flight is at most 64 cycles old, with the output ready, a key offered
+       every cycle and every tuple positive
      - smtbmc bitwuzla
-     - bounded, depth 75
+     - bounded, depth 75, checked from step 64
    * - ``bloom`` (``bloom_no_false_negative``)
      - the watched Bloom bit is set while a slot of a needed generation names it, update
        engine included (next section)
@@ -252,85 +253,105 @@ the update engine's outputs cut to free values, so they hold for any command seq
      - smtbmc yices
      - cover, depth 16
 
-The times below were measured one or two tasks at a time on a shared eight-core machine
-with a place-and-route run beside them (load average about 20 to 30), so the wall seconds
-are inflated and the CPU seconds are the figure to compare. Memory is the largest resident
-set of one process.
+The times below come from one ``dv/formal/run.sh`` run of the seven tasks that CI runs, one
+at a time (``FORMAL_JOBS=1``), on a shared eight-core machine with place-and-route and other
+proof runs beside it, so the wall seconds are inflated and the CPU seconds are the figure to
+compare. The same seven tasks took 3,488 CPU seconds in CI before the changes below
+(``latency`` about 1,815, ``bloom`` about 1,001). The CPU seconds of one task move from run
+to run. An earlier run, two tasks at a time, gave 243 for ``generation``, 170 for
+``latency`` and 61 for ``order``, and earlier runs of the tasks that did not change gave
+about twice the figures below (447 for ``generation``, 121 for ``order``).
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 16 16 16 18
+   :widths: 40 26 17 17
 
    * - task
      - result
      - wall (s)
      - CPU (s)
-     - memory
-   * - ``latency``
+   * - ``generation``
      - PASS (bounded)
-     - 2,368
-     - 1,558
-     - 761 MB
+     - 254
+     - 201
    * - ``bloom``
      - PASS (bounded, not decided)
-     - 1,446
-     - 969
-     - 1.5 GB
-   * - ``generation``
-     - PASS
-     - 760
-     - 447
-     - 200 MB
+     - 652
+     - 480
+   * - ``latency``
+     - PASS (bounded)
+     - 155
+     - 152
    * - ``order``
-     - PASS
-     - 199
-     - 121
-     - 205 MB
+     - PASS (bounded)
+     - 54
+     - 53
    * - ``bloom_datapath_shipped``
      - PASS
-     - 21
-     - 14
-     - 119 MB
-   * - ``bloom_datapath``
-     - PASS
-     - 10
-     - 7
-     - 53 MB
+     - 5
+     - 5
    * - ``bloom_datapath_cover``
      - PASS
-     - 21
-     - 12
-     - 137 MB
+     - 4
+     - 5
+   * - ``bloom_datapath``
+     - PASS
+     - 2
+     - 2
    * - total
      -
      -
-     - 3,128 (2,159 without ``bloom``)
-     -
+     - 898
 
-One setting changed the cost without changing any property. The datapath proofs
-(``bloom_datapath``, ``bloom_datapath_shipped``) no longer bit-blast the RAMs with
-``memory_map``: smtbmc hands each RAM to the solver as an array. The shipped-build proof
-spent most of its 234 CPU seconds in yosys building the mapped model of 32 counter arrays of
-128 words of 256 bits; it now takes 14. A copy of the counters that clears the bit on a
-decrement from 2 instead of 1 still fails its induction step in this form, on the invariant
-of the computed mask. The datapath cover task keeps ``memory_map``, which was the faster of
-the two for it (12 against 17 CPU seconds).
+The latency task follows one key instead of the oldest one. A free input picks any key at
+its acceptance, so every key is covered. The harness counts the keys in flight ahead of it
+and its age, and the key leaves the check when it is emitted after them. Like the earlier
+form, this takes results to leave in acceptance order, which the order task checks. The
+earlier form kept the acceptance cycle of every reorder entry and read the entry of the
+oldest key, which the solver had to tie to the accepted and emitted counts in every step.
+The age counts from zero at reset and is at most s - 1 in step s, so it cannot pass 64
+before step 66. The task therefore leaves steps 0 to 63 unchecked (``skip 64``), while their
+states are still part of the trace. In trial runs the watched key alone took 241 CPU
+seconds at depth 75, and 163 with the skip. The skip alone, on the earlier form at depth 40
+with steps 0 to 29 unchecked, saved nothing (78 against 76 CPU seconds).
 
-Before this change the same six tasks took 2,377 CPU seconds (``bloom_datapath_shipped``
-234, ``bloom_datapath`` 6, ``bloom_datapath_cover`` 12, the others as above); they now take
-2,159, and ``bloom`` adds 969. Turning off smtbmc's check in every step that the
-assumptions can still be met (``--nopresat``) saved nothing and is not used: ``order`` took
-the same, ``generation`` 542 CPU seconds instead of 447, and ``latency`` had used more than
-its whole default run (1,586 CPU seconds) when it was stopped in its last step.
+The latency depth stays at 75. A key can reach an age of 65 within the trace only if it is
+accepted in about the first ten cycles after reset, so only those keys are checked against
+the bound. With the bound lowered to 20 the task fails at step 25, so the check does see
+the keys' ages. With the bound lowered to 40 it had found no failure up to step 50 when it
+was stopped: the keys checked stay well below the 47 cycles of the ``worst_latency`` test.
+Later keys need a deeper run, and the steps past 75 are much dearer. At depth 85, step 76
+alone took more than a minute and the run was stopped there.
 
-The latency depth stays at 75. Within a depth-75 trace a key can reach an age of 65 only if
-it was accepted in about the first ten cycles after reset, so the run checks those keys
-against the bound and no later one. A shorter run would check fewer keys, so the depth was
-not cut.
+The datapath proofs (``bloom_datapath``, ``bloom_datapath_shipped``) do not bit-blast the
+RAMs with ``memory_map``, and smtbmc hands each RAM to the solver as an array. The
+shipped-build proof spent most of its 234 CPU seconds in yosys building the mapped model of
+32 counter arrays of 128 words of 256 bits, and it took 14 this way when the change was
+made. A copy of the counters that clears the bit on a decrement from 2 instead of 1 still
+fails its induction step in this form, on the invariant of the computed mask. The datapath
+cover task keeps ``memory_map``, which was the faster of the two for it (12 against 17 CPU
+seconds).
 
-``generation`` and ``order`` stay with bitwuzla. On ``order``, yices, boolector and ``abc
-bmc3`` were each slower than bitwuzla over the same steps, and on ``generation`` yices and
-``abc bmc3`` were (``abc bmc3`` spent 70 seconds on step 20 alone, bitwuzla less than 30).
+Each engine or setting below was compared with the one kept over the same steps of the same
+task and was slower, so every task keeps its engine:
+
+* ``latency``: to depth 48, bitwuzla took 136 CPU seconds. Yices (142 CPU seconds by step
+  36), boolector (63 by step 30), ``btor btormc`` and ``abc bmc3`` fell behind and were
+  stopped. RAMs as arrays, ``--stbv`` and extra ``opt -full`` and ``opt_dff -sat`` passes
+  were slower as well. ``abc pdr`` found no proof and was stopped in frame 57 after 210 CPU
+  seconds.
+* ``generation``: to depth 18, bitwuzla took 18 CPU seconds, boolector 21 and bitwuzla with
+  RAMs as arrays 60. Earlier runs found yices and ``abc bmc3`` slower as well.
+* ``order``: yices, boolector and ``abc bmc3`` were slower than bitwuzla over the same
+  steps, and ``abc pdr`` gave no result within 600 seconds.
+* ``bloom``: to depth 6, yices took 156 CPU seconds. Bitwuzla and boolector were still in
+  steps 1 and 2 after 86 and 123 CPU seconds, and yices with RAMs as arrays was in step 3
+  after 180.
+
+Turning off smtbmc's check in every step that the assumptions can still be met
+(``--nopresat``) saved nothing in earlier runs: ``order`` took the same, ``generation`` 542
+CPU seconds instead of 447, and ``latency`` in its earlier form had used more than its whole
+default run when it was stopped in its last step.
 
 Bloom prefilter proof
 =====================
@@ -423,13 +444,22 @@ Two attempts to decide it did not succeed, so the task stays bounded:
   counter arrays). Building it took 276 CPU seconds and 4.9 GB, and PDR was stopped after
   359 CPU seconds with no result.
 
-The ``bloom`` task therefore runs as a bounded check at depth 12, the largest depth that
-fits the CI budget. A pass means no failure in the first 12 cycles from any start that
-meets the invariant; it is not a proof. The budget is that the formal stage, run by CI with
-two jobs, is no longer than before the task was added, when the latency task alone set its
-length (1,558 CPU seconds). In the order of ``run.sh`` (latency, bloom, generation, then the
-short tasks) depth 12 ends the second job at about 1,565 seconds, level with the latency
-task. Depth 11 took about 815 CPU seconds and depth 13 about 1,200 at the rate of the
-depth-12 run (1,025 in an earlier run in which depth 12 took 830), which would end the stage
-at about 1,650 seconds. The cover task ``bloom_check_reached`` (depth 45)
+The harness as it stands cannot be closed by induction, whatever invariants are added. The
+hash of a stored key is tied to the command processor's hash only through the start table
+and the last four distinct command keys. In an induction step both are free, so the hash of
+a slot whose key is in neither is free in every cycle, and the slot can name the watched bit
+in one cycle and not in the next. In a bounded run from the start this cannot happen,
+because too few commands complete for a key to leave the history. A proof needs a harness
+in which the hash of each slot is fixed (the engine's own H3 unit, or a shadow hash that is
+written and moved with the slot), together with the invariants named above, or a harness
+that checks the engine against the live-entry contract one operation at a time from any
+state that meets them. Neither was written, and no further attempt was made.
+
+The ``bloom`` task therefore runs as a bounded check at depth 12. A pass means no failure in
+the first 12 cycles from any start that meets the invariant, and it is not a proof. With the
+latency task at about 150 CPU seconds, depth 12 keeps the seven tasks that CI runs within
+the lookup engine's share of the CI budget, 1,200 CPU seconds (898 in the table above).
+Depth 13 took 609 CPU seconds on its own, which would have brought the same run to about
+1,030, and depth 11 took 434. Depth 12 is kept rather than 13, because earlier runs of the
+same tasks took up to twice these figures. The cover task ``bloom_check_reached`` (depth 45)
 stays out of the default list and of CI, and it was not rerun.

@@ -22,7 +22,7 @@ bloom_datapath_cover: depth 16
 bloom_datapath_shipped: depth 3
 order: depth 30
 latency: depth 75
-# the watched age counts from zero at reset and cannot pass 64 before step 65, so the
+# the watched age counts from zero at reset and cannot pass 64 before step 66, so the
 # earlier steps are unrolled without a check
 latency: skip 64
 

@@ -90,7 +90,7 @@ for task in $tasks; do
     esac
   fi
 
-  line=$(printf '%-26s %-9s %-18s %-6s %-11s %6ss wall %6ss CPU' "${title[$task]:-$task}" \
+  line=$(printf '%-26s %-9s %-18s %-6s %-18s %6ss wall %6ss CPU' "${title[$task]:-$task}" \
     "$status" "$engine" "$mode" "$bound" "$seconds" "$cpu")
   if [ "$status" != PASS ]; then
     trace=$(find "$work" -name 'trace*.vcd' 2>/dev/null | head -n 1)
