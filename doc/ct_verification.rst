@@ -602,11 +602,65 @@ Mutants
 
 ``dv/ct/mutants/mutants.tsv`` holds 30 deliberate test bugs, drawn once over ``rtl/ct`` by
 ``dv/mutants/draw.py`` with ``BLOCK=ct``, half of them in control logic. ``make mutants``
-applies each row of an enabled unit (``dv/ct/mutants/enabled.txt``) to a copy of the tree
-and runs the test that the row names, from ``dv/ct/mutants/tests.txt`` at the 4-bank build,
-or for the bank's rows the unit testbench at 4 rows (``dv/ct/mutants/unit_bank.txt``).
-A row whose test still passes fails the run unless ``dv/ct/mutants/waived.txt`` lists it
-with its reason.
+applies each row of an enabled unit (``dv/ct/mutants/enabled.txt``, which lists every unit
+with rows) to a copy of the tree and runs the test that the row names, from
+``dv/ct/mutants/tests.txt`` at the 4-bank build, or for the bank's rows the unit testbench
+at 4 rows (``dv/ct/mutants/unit_bank.txt``). The run stops at the test's first error, and
+each watchdog is about three times the cycles of the test on the unchanged design. A row
+whose test still passes fails the run unless ``dv/ct/mutants/waived.txt`` lists it with its
+reason. A row whose line cannot be found by its number or its text is reported as GONE and
+fails the run.
+
+A row listed in ``dv/ct/mutants/equivalent.txt`` is proved equivalent to the unchanged
+design instead of being run against a test. ``bash dv/ct/mutants/prove.sh ID`` applies the
+row to a copy (or takes the runner's copy), builds a wrapper for both designs from the
+unit's own port list and its template in ``dv/ct/mutants/proofs/``, and runs eqy with the
+row's configuration. The wrapper holds both designs in reset in the first cycle. The row
+counts as proved only when the proof passes in that run, and a failed or undecided proof
+fails the run.
+
+The slot checker (``dv/ct/tb/cza_ct_slot_checks.sv``) is bound into the issue unit of every
+bank of the top-level testbench and checks the rules of the specification (Bank engine,
+Maintenance slot use) in every test.
+
+========================  ====================================================================
+assertion                 rule
+========================  ====================================================================
+``slot_open_a``           ``maint_allow_i`` is high exactly when no packet waits or the slot
+                          is open, where the slot opens at reset and 64 cycles after the most
+                          recent maintenance issue, and closes at an issue with packets
+                          waiting
+``quiet_after_reset_a``   no packet waits and nothing issues in the first 64 cycles after
+                          reset
+``idle_scan_room_a``      a scan row pair that issues with no packet waiting has event room
+                          for eight events more than those in flight
+``idle_scan_issue_a``     a scan row pair with that room issues unless one of the listed
+                          rules holds it
+``creation_room_a``       an operation that may create issues only when the bank event queue
+                          has room for two events for it and for every creating operation in
+                          flight
+========================  ====================================================================
+
+Every row is killed, proved or waived.
+
+=====================================  ==========================================================
+rows                                   verdict
+=====================================  ==========================================================
+M01                                    killed by ``relocation``
+M02, M06, M20, M22                     killed by ``line_rate_aging`` (M02, M06 by ``slot_open_a``,
+                                       M22 by ``idle_scan_issue_a``)
+M03                                    killed by ``second_level_expiry``
+M04, M14                               killed by ``commands``
+M08, M09                               killed by ``registers``
+M11, M25, M28, M30                     killed by ``established``
+M16, M27                               killed by ``event_drops``
+M17, M19, M23                          killed by ``command_errors``
+M10, M12, M13, M15, M21, M24, M29      killed by the bank unit testbench
+M07                                    proved, with the slot's inputs held quiet for the first
+                                       64 cycles after reset as ``quiet_after_reset_a`` checks
+M26                                    proved
+M05, M18                               waived as equivalent, see ``waived.txt``
+=====================================  ==========================================================
 
 Limits of the testbench
 =======================
