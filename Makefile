@@ -3,7 +3,7 @@ TOP := cza_acl_top
 FILES := rtl/cza_acl.f
 export TMPDIR := /tmp
 
-.PHONY: lint lint-shipped lint-ct test test-acl test-ct elab coverage mutants model ct-churn formal synth pnr \
+.PHONY: lint lint-shipped lint-ct test test-acl test-ct elab coverage coverage-acl coverage-ct mutants model ct-churn formal synth pnr \
   gates gate-synth gate-sim gate-reset clean
 
 # the shipped build, then the ends of the parameter ranges and the proof build
@@ -60,7 +60,7 @@ test-acl:
 test-ct:
 	mkdir -p build
 	bash dv/ct/unit/bank/run.sh >build/ct-unit-bank.log 2>&1 & unit=$$!; status=0; \
-	bash dv/ct/run_tests.sh || status=1; wait $$unit || status=1; \
+	COVERAGE=1 bash dv/ct/run_tests.sh || status=1; wait $$unit || status=1; \
 	echo "bank unit bench:"; cat build/ct-unit-bank.log; exit $$status
 
 # merges the data of the last make test, which runs again when its data is missing or stale
@@ -69,7 +69,12 @@ COVERAGE_SOURCES := rtl/cza_acl.f rtl/cza_acl_top.sv rtl/pkg rtl/prim rtl/lookup
   dv/tb dv/tests dv/model dv/unit dv/formal dv/coverage/cza_cover_points.sv dv/run_tests.sh \
   lint/verilator.vlt
 
+# both blocks are reported even when the first one fails
 coverage:
+	status=0; $(MAKE) --no-print-directory coverage-acl || status=1; \
+	$(MAKE) --no-print-directory coverage-ct || status=1; exit $$status
+
+coverage-acl:
 	@if [ ! -f $(COVERAGE_DATA)/complete ] || \
 	    [ -n "$$(find $(COVERAGE_SOURCES) -type f -newer $(COVERAGE_DATA)/complete 2>/dev/null | head -1)" ]; then \
 	  echo "coverage data missing or older than the sources, running make test-acl"; \
@@ -79,6 +84,18 @@ coverage:
 	verilator_coverage --write build/coverage/merged.dat $(COVERAGE_DATA)/*.dat
 	python3 dv/coverage/report.py build/coverage/merged.dat $(COVERAGE_DATA)/jobs.txt \
 	  | tee build/coverage/report.txt; exit $${PIPESTATUS[0]}
+
+# the flow table's data comes from the coverage run of make test-ct
+CT_COVERAGE_RUN := build/ct-dv/run
+
+coverage-ct:
+	@python3 dv/ct/coverage/report.py --fresh $(CT_COVERAGE_RUN) >/dev/null || { \
+	  echo "flow table coverage data missing or older than the sources, running make test-ct"; \
+	  $(MAKE) test-ct; \
+	}
+	mkdir -p build/coverage
+	python3 dv/ct/coverage/report.py $(CT_COVERAGE_RUN) \
+	  | tee build/coverage/ct_report.txt; exit $${PIPESTATUS[0]}
 
 elab:
 	mkdir -p build/elab
