@@ -120,7 +120,7 @@ module cza_ct_bank_formal_harness
 
   logic started_q;
 
-  cza_ct_formal_reset u_reset (
+  cza_formal_reset u_reset (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
     .started_o(started_q)

@@ -15,7 +15,7 @@ cd "$root"
 # sources of the build plus the harnesses, with absolute paths for the sby work folders
 {
   grep -v '^\s*$' rtl/ct/cza_ct.f
-  echo dv/ct/formal/cza_ct_formal_reset.sv
+  echo dv/formal/cza_formal_reset.sv
   echo dv/ct/formal/cza_ct_formal_harness.sv
   echo dv/ct/formal/cza_ct_bank_formal_harness.sv
 } | sed "s|^|$root/|" >"$out/files.f"
