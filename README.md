@@ -98,17 +98,18 @@ Each of these runs in the top-level tests of `make test` at the shipped build un
 | mutants | every row killed, at most two waived | 28 killed, 2 waived as equivalent | `make mutants` |
 | lint (Verilator -Wall, slang), shipped build, range ends, middle and proof build | clean | clean | `make lint` |
 | elaboration (latch, loop, undriven, multiple drivers, reset values) | none | none | `make elab` |
-| probe generation, exactly once in order, 64-cycle latency (proof size) | proved | bounded proofs, depths 24, 30 and 75 | `make formal` |
+| probe generation, exactly once in order, 64-cycle latency (proof size) | proved | bounded proofs, depths 24, 30 and 75 (the latency bound checked from step 64, before which no key can be older) | `make formal` |
 | Bloom no-negative property | proved | counters and filter proved by k-induction (k=3) against the live-entry contract, at the proof and shipped builds; the update engine's side bounded at depth 12, not decided | `make formal` (`bloom_datapath`, `bloom_datapath_shipped`, `bloom`) |
 | Murphi models of the update protocol | no error | no error, 3.1 million and 71,000 states (not rerun) | `make model` |
 | full design, ASAP7, 575 MHz, slow corner, before placement | no negative slack | worst slack +60.1 ps, total 0; 1,413,034 cells, 196 macros (162 fakeram7_256x256, 34 fakeregfile_128x64), 656,293 um2 | `make synth` |
 | gate-level `line_rate` (+RULES=64) on the synthesized 4/2/4 netlist | pass | pass, 1.000 keys/clock, 17 cycles | `make gate-sim` |
 | synthesized 4/2/4 netlist from X through reset | every control output known | known in all 1,000 cycles after reset | `make gate-reset` |
-| unit layouts at 575 MHz, WC and BC (table below) | routed, no DRC violation, no negative setup or hold slack | six units met, one missed on hold, four not finished | `make pnr` |
+| unit layouts at 575 MHz, WC and BC (table below) | routed, no DRC violation, no negative setup or hold slack | six units met, five not finished | `make pnr` |
 
 The three bounded proofs replace the update engine's outputs with free values, so they hold
 for any command sequence. The latency proof assumes the output always ready and keys every
-cycle, and at depth 75 only keys accepted in the first cycles reach an age of 64. The Bloom
+cycle, and follows one key that a free input picks at its acceptance. At depth 75 only keys
+accepted in about the first ten cycles reach an age of 64. The Bloom
 datapath proof and its contract are described in the verification document, *Bloom
 prefilter proof*.
 
@@ -122,9 +123,9 @@ connections out with a timeout per state. It is usable alone, with its own file 
 (`rtl/ct/cza_ct.f`), configuration struct (`cza_ct_cfg_t` in `rtl/ct/cza_ct_pkg.sv`),
 register header (`sw/cza_ct_regs.h`) and documents (`doc/ct_spec.rst`,
 `doc/ct_interface.rst`, `doc/ct_verification.rst`). It shares only the RAM wrappers, the
-FIFO and the reset synchronizer with the lookup engine. The block is still being built:
-coverage, proofs and layout of it are not done, and the `VERSION` register reads
-0x00000001.
+FIFO and the reset synchronizer with the lookup engine. The block is not released yet:
+its layout, its netlist checks and a latency proof are not done, one churn seed misses its
+target, and the `VERSION` register reads 0x00000001.
 
 ```
    request (valid/ready)
@@ -153,7 +154,7 @@ Each of these runs in the block's top-level tests of `make test` at the shipped 
 unless noted.
 
 - Request, result and event streams with valid/ready and backpressure, results in
-  acceptance order.
+  acceptance order, and each bank's events in operation order.
 - Canonical key, so both directions of a connection find one entry, with the direction of
   each packet from the creating packet's orientation.
 - Keyed H3 hash with the matrix in registers, written only while the block is disabled,
@@ -168,7 +169,7 @@ unless noted.
 - Events: creation and expiry, enables and drop counters per kind, sticky bits.
 - Commands over AXI4-Lite that never hold the bus: insert, delete, lookup, read by handle,
   set mark, flush of the table or one zone, with the lookup engine's framing and error
-  rules and multi-word responses.
+  rules and multi-word responses. Entries created behind a running flush are kept.
 - Registers: identification, configuration, control, state, tick, timeouts, matrix,
   occupancy, FIFO levels, sticky bits and twelve counters.
 - Initialisation walk after reset, reset in mid-traffic, mid-command, mid-flush and
@@ -180,98 +181,126 @@ unless noted.
 | figure | target | measured | make target |
 |---|---|---|---|
 | established flows, 12,288 connections, both directions, output ready | at least 0.95 results/clock, at most 64 cycles | 0.999 results/clock, 16 cycles | `make test` (`established`) |
-| one TCP flow at line rate with the scan expiring its bank and a command every 256 cycles | at least 0.95 results/clock | 0.992 results/clock | `make test` (`line_rate_aging`, 4 banks, 64 rows) |
+| one TCP flow at line rate with the scan expiring its bank and a command every 256 cycles | at least 0.95 results/clock | 0.993 results/clock at the shipped build and its minimum tick period; 0.992 results/clock at 4 banks and 64 rows | `make test` (`line_rate_aging`) |
 | connection setup, 12,288 connections by SYN, SYN-ACK and ACK | at least 0.95 results/clock, no failed creation | 0.999 results/clock, none failed | `make test` (`setup`) |
-| capacity, random keys to 85% | no failed creation | none failed (13,926 creations) | `make test` (`capacity`) |
-| churn at 90% occupancy | fewer than 0.1% of creations fail | 0.075% (3 of 4,000); 0.055% (22 of 40,000) in a longer run | `make test` (`capacity`; the longer run with `+CHURN=40000`) |
-| aging, 120 idle entries in six classes | expiry after the timeout and within two ticks of it | every expiry in tick t + timeout + 1, with its event | `make test` (`aging`) |
+| capacity, random keys to 85% | no failed creation | none failed (13,926 creations); churn in the same test 0.075% (3 of 4,000) | `make test` (`capacity`) |
+| churn at 90% occupancy, 40,000 creations on each of three seeds | fewer than 0.1% of creations fail | 0.055% (22), 0.233% (93) and 0.087% (35): seed 2 misses | `make ct-churn` |
+| aging, 120 idle entries in six classes | expiry after the timeout and within two ticks of it | every entry expired with its event, 0.342 to 0.996 tick periods after its timeout, at the shipped build and its minimum tick period; also at 4 banks and 64 rows | `make test` (`aging`) |
 | mass expiry, event port ready | no event lost | 1,433 of 1,433 | `make test` (`mass_expiry`) |
-| tests | all pass | 40 top-level lines and 18 unit-bench lines pass | `make test` |
+| tests | all pass | 51 top-level lines and 18 unit-bench lines pass | `make test` |
+| RTL line coverage of `rtl/ct/` | at least 90% | 100% (1,435 of 1,435) | `make coverage` |
+| RTL branch coverage of `rtl/ct/` | at least 90% | 100% (565 of 565), four exclusions with reasons | `make coverage` |
+| cover points of the verification document | every point hit | 90 of 90 | `make coverage` |
+| proofs at 2 banks, 4 rows and an event FIFO of 4 | proved | bounded checks: results in order at depth 24, no event drop with the port ready at depth 26, no lost update at depth 9, occupancy at depth 12, one slot per key at depth 12; none reaches a relocation, and the latency bound has no task | `make formal` |
+| mutants | every row killed or proved equivalent, at most two waived | 25 killed, 2 proved equivalent with eqy (M07, M26), 2 waived as equivalent (M05, M18); every unit in CI | `make mutants` |
+| `cza_ct_bank`, ASAP7, 575 MHz, slow corner, before placement | no negative slack | worst slack +54.3 ps, total 0; 188,512 cells, 12 macros (fakeram7_256x256), 55,835 um2 | `make synth DESIGN_NAME=cza_ct_bank` |
+| `cza_ct_top`, same | no negative slack | worst slack +42.9 ps, total 0; 2,052,206 cells, 96 macros, 524,192 um2; worst path from the tick register to a bank's occupancy output | `make synth DESIGN_NAME=cza_ct_top` |
 | lint (Verilator -Wall, slang), shipped build and four ranges | clean | clean | `make lint` |
 | elaboration | no latch, loop, undriven or multiply driven net | none | `make elab` |
-| Murphi model of the bank pipeline, six geometries | no error | no error, largest 788,512 states | `make model` |
-| mutants of the enabled units | every row killed | 14 rows of 9 units killed; 10 of the 30 drawn rows were also killed in units not yet enabled, 6 survive | `make mutants` |
+| Murphi model of the bank pipeline, six geometries | no error | no error, largest 788,512 states (not rerun; the timing fixes left the pipeline as it was) | `make model` |
+
+Both synthesis runs used two cores on a machine loaded by tests and proofs. The bank took
+16 minutes and the top 63 minutes, 58 of them in Yosys. Five paths that were long for one
+cycle are reported by name in `syn/ct_paths.tcl`, and each now has positive slack in the
+bank run: relocation start to issue and on to the way RAMs and the queue pop (+556.0 ps),
+the issue stage's key and row compares to the RAM address (+578.0 ps), the update stage
+to the write enable (+153.6 ps) and into the write-back rows (+218.0 ps), the compare
+stage (+926.5 ps) and the aging expiry test into the event batch (+436.5 ps). Three
+changes got there, none of them to the pipeline: the issue stage checks the hazards of
+each kind of candidate on its own and chooses last, so the RAM addresses and the has-room
+flags no longer wait for the choice (worst slack -630.3 to -35.7 ps); every scan row pair
+loads the expiry batch, so the expiry test no longer drives its load enables; and the
+update stage selects and writes slots with one-hot selects, which cut it from 70,273 to
+22,240 cells before technology mapping and the whole bank from 165,900. That last change
+is also why the earlier top-level run spent so long in ABC.
 
 ### Known issues
 
-- Coverage, formal proofs and layout of the block are not done yet, and `make coverage`
-  and `make formal` cover the lookup engine only.
-- The block has no synthesis figure yet. A `make synth` run of `cza_ct_top`
-  (hierarchical, ASAP7, 575 MHz, slow corner), on a machine loaded by layouts and tests,
-  was still mapping the bank modules with ABC after 90 minutes and was stopped, so its
-  cells, area and worst path are not known and no path has been fixed. The likely long
-  paths are the bank's issue stage (queue head, key compares and RAM address) and the scan
-  expiry test in the update stage.
-- Six mutants survive their tests, so five units are not yet in the mutant stage of CI
-  (`cza_ct_relocate`, `cza_ct_maint_slot`, `cza_ct_regs`, `cza_ct_cmd_proc`,
-  `cza_ct_bank_issue`). M19 shows that no test compares `COMMAND_ERRORS` with the model,
-  and M03 that the handle of an expiry event raised by a relocation's second-level entry is
-  not checked. M07 (the maintenance token's reset value) and M22 (the event room that the
-  idle-time scan reserves for a creating operation) change only timing inside the limits
-  of the specification. M05 and M18 change reset values that are overwritten before they
-  can be seen. None of them has been proved equivalent, and none is waived.
+- Churn at 90% occupancy misses its target on one of three seeds: 93 of 40,000 creations
+  fail (0.233%) on seed 2, against 22 and 35 on seeds 1 and 3 (`make ct-churn`). The test is
+  listed in `dv/ct/tests/known_failures.txt`. Placement and relocation have not been
+  changed for it yet.
+- The proofs are bounded and shallow. One more cycle doubles or triples a task's solver
+  time, so the depths (9 to 26) are the largest that keep the flow table's proofs near 700
+  CPU seconds. No task reaches a relocation, the no-lost-update task misses forwarding
+  from two ahead, and the event task cannot fill a bank's buffer. The specification states
+  no result latency bound for the proof size, so that property has no task. The same
+  properties also run as bound assertions in every simulation.
+- M05 and M18 are waived as equivalent, each with its reason in
+  `dv/ct/mutants/waived.txt`. An eqy proof of each from reset did not finish within the
+  mutant stage's budget.
+- No unit of the block has been laid out, and the netlist checks (a traffic test on a
+  small netlist, a reset from all-X) are not built.
+- The event FIFO (64 entries of 368 bits) is below the flow's memory limit, so it is built
+  from about 158,000 cells of flip-flops rather than a macro.
 - The maintenance slot's limit of two RAM cycles is not met by an insert command that
   relocates, which runs its whole relocation, up to seven more RAM cycles, inside its slot.
 - A single flow whose own key is hit by a command in every maintenance slot runs at 0.895
   results per clock in the bank unit bench, below the packets' share of 31/32, because a
   command breaks the flow's same-key chain and the next packet waits for the write-back.
-  With a command every 256 cycles the flow keeps 0.992 (`line_rate_aging`).
-- The churn margin is thin: an earlier run with another key sequence failed 0.225% of
-  4,000 creations at 90% occupancy.
+  With a command every 256 cycles the flow keeps 0.992 results/clock (`line_rate_aging`).
 - At the proof size (an event FIFO of 4 entries) the event port carries at most 0.8 events
   per cycle, because the admission limit counts the five-stage event path. From 5 entries
   on it carries one per cycle.
-- The testbench does not check the order of one bank's events, does not run reads by
-  handle in the same window as packets on that slot, and creates no entry in the zone of a
-  running flush. Its assertions are switched on after the first reset, and in Verilator an
-  output can hold its random initial value before the first clock edge when the reset is
-  low from time zero, because no reset edge is seen.
+- The testbench orders a scan expiry against packets only within its due tick. A read by
+  handle never landed between two racing packets at the shipped build, and the race runs
+  in one bank. A creation near a running flush's front is not decided by the checker, so
+  the flush test creates only well behind and well ahead of it. Six cover points are hit
+  once or twice by one fixed timing. The cover points and the proof harnesses reach
+  internal unit ports by hierarchical name. The assertions are switched on after the first
+  reset, and in Verilator an output can hold its random initial value before the first
+  clock edge when the reset is low from time zero, because no reset edge is seen.
 
 ## Checks
 
 CI (`.ci/run`) starts `make formal` and `make elab` in the background, runs `make lint`,
 `make test`, `make coverage` and `make mutants` one after another, and then collects the two
 background stages. Each stage prints its wall time and the CPU seconds of all its
-processes, and a failure in any of them fails CI. CI runs every formal task except the
-engine-level Bloom cover task, and it runs the engine-level Bloom task bounded at depth 12.
-`make lint`, `make test`, `make elab` and `make mutants` cover both blocks, while `make
-coverage` and `make formal` cover the lookup engine only.
+processes, and a failure in any of them fails CI. Every stage covers both blocks. CI runs
+every formal task of the lookup engine except the engine-level Bloom cover task, with the
+engine-level Bloom task bounded at depth 12, and the flow table's five proof tasks.
 
 `make test` runs the lookup engine's suite, then the flow table's suite with the bank's
-unit bench beside it, and each prints a line `N passed, N failed`. The lookup engine's
-runner builds each testbench configuration once, with line and branch coverage and the
-cover points, and runs every line of `dv/tests/tests.txt` and the two unit benches with
-assertions on and random initial state. Builds, compiles and tests share one job pool
-(`JOBS`, by default the number of cores), and the tests start longest first, by the CPU
-seconds kept in `dv/tests/test_times.txt`. Only the shipped build compiles its simulation
-code with `-O1`, and every build compiles its start-up code with `-O0`. `make coverage`
-merges the data of the last lookup run and checks it against the targets, with the
-exclusions listed in `dv/coverage/exclusions.txt`. The flow table's runner
-(`dv/ct/run_tests.sh`) builds its three configurations once each and runs every line of
-`dv/ct/tests/tests.txt`.
+unit bench beside it, and each prints a line `N passed, N failed`. Both runners build each
+testbench configuration once, with line and branch coverage and the cover points, and run
+every line of their list (`dv/tests/tests.txt`, `dv/ct/tests/tests.txt`) with assertions
+on and random initial state. The lookup engine's runner also runs its two unit benches.
+Builds, compiles and tests share one job pool (`JOBS`, by default the number of cores), and
+the lookup engine's tests start longest first, by the CPU seconds kept in
+`dv/tests/test_times.txt`. Every top-level build compiles its simulation code with `-O1`
+except the lookup engine's proof build, and every coverage build compiles its start-up
+code with `-O0`. The testbench configuration `dv/tb/cza_tb.vlt` keeps the entry compare's
+inputs as variables and the FIFO as a module of its own, so that Verilator emits one copy
+of the entry-compare code for all 16 banks. That cut the shipped build's C++ from 76 to
+49 MB and halved its simulation time. `make coverage` merges the data of the last run of each block and checks
+it against the targets, with the exclusions in `dv/coverage/exclusions.txt` and
+`dv/ct/coverage/exclusions.txt`, and runs a block's suite first when its data is missing or
+older than its sources.
 
 Each block has a mutant table of 30 deliberate test bugs, drawn once by
 `dv/mutants/draw.py` (`dv/mutants/mutants.tsv`, and `dv/ct/mutants/mutants.tsv` with
-`BLOCK=ct`). Each row of an enabled unit is applied to a copy of the tree and run against
-the test the table names, and a mutant run stops at the test's first error. In the lookup
-engine every unit with rows is enabled and two rows are waived as equivalent in
-`dv/mutants/waived.txt`. In the flow table the nine units whose rows are all killed are
-enabled (`dv/ct/mutants/enabled.txt`), and none is waived.
+`BLOCK=ct`). Each row is applied to a copy of the tree and run against the test the table
+names, and a mutant run stops at the test's first error. A row listed as equivalent
+(`dv/ct/mutants/equivalent.txt`) runs its eqy proof on the mutated copy instead, and counts
+only when the proof passes. Every unit of both blocks is enabled. Two rows of each block
+are waived as equivalent, with their reasons, in `dv/mutants/waived.txt` and
+`dv/ct/mutants/waived.txt`.
 
-One run of `.ci/run` on a clean clone with an empty HOME, on eight cores with a synthesis
-run beside it for most of its time, passed in 2,999 s. Its stages used 14,975 CPU seconds.
+One run of `.ci/run` on a clean clone with an empty HOME, on eight cores and with no other
+job on the machine, passed in 1,262 s. Its stages used 6,769 CPU seconds, so two cores need
+at least 57 minutes.
 
 | stage | wall time | CPU time | notes |
 |---|---|---|---|
-| `make lint` | 66 s | 150 s | both blocks, shipped builds and ranges |
-| `make test` | 2,062 s | 7,201 s | lookup 86 passed and 1 known failure; flow table 40 passed; bank unit bench 18 passed |
-| `make coverage` | 4 s | 3 s | |
-| `make mutants` | 867 s | 3,897 s | lookup 28 killed and 2 waived; flow table 14 of 14 enabled rows killed |
-| `make elab` | 222 s | 236 s | in the background |
-| `make formal` | 2,111 s | 3,488 s | in the background; `latency` 1,815 s and `bloom` 1,001 s of CPU |
+| `make lint` | 23 s | 72 s | both blocks, shipped builds and ranges |
+| `make test` | 697 s | 2,842 s | lookup 86 passed and 1 known failure; flow table 51 passed; bank unit bench 18 passed |
+| `make coverage` | 3 s | 2 s | both blocks |
+| `make mutants` | 539 s | 2,453 s | lookup 28 killed and 2 waived; flow table 26 killed, 2 proved equivalent and 2 waived |
+| `make elab` | 70 s | 76 s | in the background |
+| `make formal` | 743 s | 1,324 s | in the background; lookup tasks 798 s of CPU (`bloom` the largest), flow table tasks 526 s |
 
-`make model` (Debian package rumur), `make synth`, `make pnr` and the gate-level checks
-(`make gates`) run outside CI.
+`make model` (Debian package rumur), `make ct-churn`, `make synth`, `make pnr` and the
+gate-level checks (`make gates`) run outside CI.
 
 ## Synthesis and layout
 
@@ -283,6 +312,11 @@ index register to the address pins of the counter RAMs. The largest units, with 
 submodules, are the bank dispatcher (365,156 cells), whose 128 queue entries each carry the
 310-bit key, the overflow CAM with 64 entries in flops (213,049), and each of the 16
 entry-compare banks (about 25,000).
+
+`make synth DESIGN_NAME=<module>` synthesizes another top the same way, for example the
+flow table's `cza_ct_top` or `cza_ct_bank`, whose names select `rtl/ct/cza_ct.f`, and
+`SYNTH_HOME` and `NUM_CORES` set its folder and core count. `syn/ct_paths.tcl` reports
+the bank's named paths from such a run.
 
 `make pnr DESIGN_NAME=<unit>` places and routes one unit with the stock flow at both
 corners (`CORNERS = WC BC`), from `syn/config.mk` and `syn/constraints.sdc`, and
@@ -303,9 +337,9 @@ took 2 hours 19 minutes.
 | `cza_bloom_filter` | 4 tuples | 4,381 and 4 macros | +935.6 / +1,176.4 | +17.8 / +5.7 | met |
 | `cza_overflow_cam` | 4 entries | 16,099 | +338.0 / +669.3 | +52.2 / +26.4 | met |
 | `cza_reorder_resolve` | 32 tuples, 4 banks | 21,508 | +559.2 / +898.8 | +59.1 / +24.7 | met |
-| `cza_entry_compare` | shipped, 8 slot macros | 23,788 after synthesis | positive | -250 at WC, -313 in the second attempt | missed |
+| `cza_entry_compare` | shipped, 8 slot macros | 23,788 after synthesis | +229.9 at WC after global route (third attempt) | none violated after global route (third attempt); -250 and -313 at WC with the earlier SDC | detailed routing out of memory |
 | `cza_cmd_frontend` | shipped | 22,755 | +276.7 / +1,042.3 | +55.7 / +36.1 | met |
-| `cza_bloom_counters` | 8 tuples, 4 banks | 9,695 and 8 macros | -23.3 at WC after global route (first attempt) | -95 at WC after repair (first attempt) | not finished in two attempts |
+| `cza_bloom_counters` | 8 tuples, 4 banks | 9,695 and 8 macros | -23.3 at WC after global route (first attempt), +2.0 after CTS (third) | -95 at WC after repair (first attempt) | not finished in three attempts |
 | `cza_bank_dispatch` | 2 tuples, 2 banks | 52,507 | | | too large, stopped in placement |
 | `cza_cmd_processor` | 4 tuples, 2 banks, 4 CAM entries | 35,165 and 2 macros | | | too large, stopped in placement |
 | `cza_update_engine` | 4 tuples, 2 banks, 4 CAM entries | 64,167 | | | too large, not run |
@@ -346,28 +380,30 @@ functions.
   large for one run, but none was laid out. The dispatcher keeps each bank's queue and
   update slot inline in a generate loop, so one bank of it cannot be laid out alone until
   that loop body is its own module.
-- The Bloom counters (8/4/16) did not finish in two attempts. The first reached global
+- The Bloom counters (8/4/16) did not finish in three attempts. The first reached global
   routing with -23.3 ps setup and -95 ps hold slack at WC at the counter RAM pins, where
   the clock reached the macros about 512 ps after the flops. The second, with one clock
   tree for macros and flip-flops, was stopped in global placement when its time ran out.
-  The cause of the skew is not known.
-- The entry-compare layout (`make pnr DESIGN_NAME=cza_entry_compare`) misses hold by 250 ps
-  at WC (313 ps in the second attempt), at the slot RAM write data, after reaching positive
-  setup slack in both attempts. Both attempts used the earlier SDC, which timed the ports
-  from the ideal clock with a 150 ps minimum input delay while the clock reached the macros
-  about 350 ps late. The current SDC measures the port delays from the clock at a unit
-  flip-flop, which is how the dispatcher's register drives that data in the full design,
-  but the unit has not been laid out with it.
+  The third, with the same settings on eight cores, ended after clock tree synthesis with
+  +2.0 ps setup slack at WC, when detailed placement could not place one of the buffers
+  that global routing added for slew. Even on one tree the macros' clock pins were late:
+  306 to 668 ps at WC for the flip-flops against 520 to 725 ps for the eight macros. The
+  likely cause, from the CTS log and not tested, is that the tree places no buffer over a
+  macro and clusters sinks within 50 um, so each macro's clock pin hangs on a long leaf
+  wire (the average sink wire is 314 um). Smaller clusters or the CTS options that cluster
+  macro sinks on their own are the next settings to try.
+- The entry-compare layout (`make pnr DESIGN_NAME=cza_entry_compare`) did not finish in
+  three attempts. The first two, with the earlier SDC that timed the ports from the ideal
+  clock, missed hold by 250 and 313 ps at WC at the slot RAM write data. The third, with
+  the current SDC, reached global routing with +229.9 ps setup slack at WC and no hold
+  violation after 52 hold buffers, so the SDC change cured the hold miss. Detailed routing
+  then ran out of memory four times: at 15.7, 14.9 and 18.1 GB with other jobs on the
+  machine, and at 24.4 GB in its first iteration with the machine to itself. Its die is
+  298 um square at 30% utilization, and the router holds 6.2 million V1 shapes. A denser
+  core (the setting dates from the old SDC, when hold buffers needed room next to the
+  macros) is the next thing to try.
 - The gate-level `line_rate` runs on a 4/2/4 netlist only. At 8/4/16 (379,382 cells)
   Verilator did not finish building the cell-level netlist within an hour.
-- CI misses its half-hour aim and its budget of 100 minutes on two cores. The run above took
-  2,999 s on eight cores, and its stages used 14,975 CPU seconds (the CPU times that
-  `.ci/run` prints), so two cores would need at least 125 minutes even if both were busy
-  throughout. `make test` (7,201 CPU seconds) and `make mutants` (3,897) are the largest
-  stages. Compiling start-up code at `-O0` and stopping mutant runs at the first error
-  saved about 400 CPU seconds, and the Bloom datapath proofs now keep their RAMs as arrays
-  (234 CPU seconds to 14), but the flow table's suite and mutants and the bounded `bloom`
-  task (1,001 CPU seconds) were added. The CPU seconds were measured with a synthesis run
-  and, for part of the time, a layout beside CI, which inflates them. Verilator builds
-  each of the 16 entry-compare banks as separate code, about 35 of the 79 MB of C++ of the
-  shipped build.
+- The two-core figure of CI is derived, not measured. The run above used 6,769 CPU seconds,
+  so two busy cores need at least 57 minutes, within the budget of 100, but `.ci/run` has
+  not been run under two cores.
