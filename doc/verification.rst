@@ -230,7 +230,7 @@ the update engine's outputs cut to free values, so they hold for any command seq
      - the watched Bloom bit is set while a slot of a needed generation names it, update
        engine included (next section)
      - smtbmc yices
-     - bounded, depth 12
+     - bounded, depth 15
    * - ``generation`` (``probe_generation``)
      - each probe of the watched key carries the generation the key was accepted in
      - smtbmc bitwuzla
@@ -455,11 +455,11 @@ written and moved with the slot), together with the invariants named above, or a
 that checks the engine against the live-entry contract one operation at a time from any
 state that meets them. Neither was written, and no further attempt was made.
 
-The ``bloom`` task therefore runs as a bounded check at depth 12. A pass means no failure in
-the first 12 cycles from any start that meets the invariant, and it is not a proof. With the
-latency task at about 150 CPU seconds, depth 12 keeps the seven tasks that CI runs within
-the lookup engine's share of the CI budget, 1,200 CPU seconds (898 in the table above).
-Depth 13 took 609 CPU seconds on its own, which would have brought the same run to about
-1,030, and depth 11 took 434. Depth 12 is kept rather than 13, because earlier runs of the
-same tasks took up to twice these figures. The cover task ``bloom_check_reached`` (depth 45)
+The ``bloom`` task therefore runs as a bounded check at depth 15. A pass means no failure in
+the first 15 cycles from any start that meets the invariant, and it is not a proof. On an
+otherwise idle machine depth 12 took 427 CPU seconds (in CI), depth 14 took 533 and depth 15
+took 623. Depth 15 is the largest depth measured that still ends within the wall time of
+the CI stages that run beside the formal stage, and it adds about 200 CPU seconds to a CI
+run of about 6,800. Deeper runs slow down quickly: with two runs side by side, step 16
+alone took more than five minutes, and a depth-18 run had not finished after 19 minutes. The cover task ``bloom_check_reached`` (depth 45)
 stays out of the default list and of CI, and it was not rerun.

@@ -15,7 +15,7 @@ prove: mode prove
 multiclock off
 generation: depth 24
 # bounded and not decided: the largest depth that fits the CI budget, see doc/verification.rst
-bloom: depth 12
+bloom: depth 15
 bloom_cover: depth 45
 bloom_datapath: depth 3
 bloom_datapath_cover: depth 16

@@ -99,7 +99,7 @@ Each of these runs in the top-level tests of `make test` at the shipped build un
 | lint (Verilator -Wall, slang), shipped build, range ends, middle and proof build | clean | clean | `make lint` |
 | elaboration (latch, loop, undriven, multiple drivers, reset values) | none | none | `make elab` |
 | probe generation, exactly once in order, 64-cycle latency (proof size) | proved | bounded proofs, depths 24, 30 and 75 (the latency bound checked from step 64, before which no key can be older) | `make formal` |
-| Bloom no-negative property | proved | counters and filter proved by k-induction (k=3) against the live-entry contract, at the proof and shipped builds; the update engine's side bounded at depth 12, not decided | `make formal` (`bloom_datapath`, `bloom_datapath_shipped`, `bloom`) |
+| Bloom no-negative property | proved | counters and filter proved by k-induction (k=3) against the live-entry contract, at the proof and shipped builds; the update engine's side bounded at depth 15, not decided | `make formal` (`bloom_datapath`, `bloom_datapath_shipped`, `bloom`) |
 | Murphi models of the update protocol | no error | no error, 3.1 million and 71,000 states (not rerun) | `make model` |
 | full design, ASAP7, 575 MHz, slow corner, before placement | no negative slack | worst slack +60.1 ps, total 0; 1,413,034 cells, 196 macros (162 fakeram7_256x256, 34 fakeregfile_128x64), 656,293 um2 | `make synth` |
 | gate-level `line_rate` (+RULES=64) on the synthesized 4/2/4 netlist | pass | pass, 1.000 keys/clock, 17 cycles | `make gate-sim` |
@@ -258,7 +258,7 @@ CI (`.ci/run`) starts `make formal` and `make elab` in the background, runs `mak
 background stages. Each stage prints its wall time and the CPU seconds of all its
 processes, and a failure in any of them fails CI. Every stage covers both blocks. CI runs
 every formal task of the lookup engine except the engine-level Bloom cover task, with the
-engine-level Bloom task bounded at depth 12, and the flow table's five proof tasks.
+engine-level Bloom task bounded at depth 15, and the flow table's five proof tasks.
 
 `make test` runs the lookup engine's suite, then the flow table's suite with the bank's
 unit bench beside it, and each prints a line `N passed, N failed`. Both runners build each
@@ -288,7 +288,8 @@ are waived as equivalent, with their reasons, in `dv/mutants/waived.txt` and
 
 One run of `.ci/run` on a clean clone with an empty HOME, on eight cores and with no other
 job on the machine, passed in 1,262 s. Its stages used 6,769 CPU seconds, so two cores need
-at least 57 minutes.
+at least 57 minutes. The `bloom` task ran at depth 12 in that run. It now runs at depth 15,
+which took 623 CPU seconds on its own against 427, so a run now needs about 6,970.
 
 | stage | wall time | CPU time | notes |
 |---|---|---|---|
@@ -297,7 +298,7 @@ at least 57 minutes.
 | `make coverage` | 3 s | 2 s | both blocks |
 | `make mutants` | 539 s | 2,453 s | lookup 28 killed and 2 waived; flow table 26 killed, 2 proved equivalent and 2 waived |
 | `make elab` | 70 s | 76 s | in the background |
-| `make formal` | 743 s | 1,324 s | in the background; lookup tasks 798 s of CPU (`bloom` the largest), flow table tasks 526 s |
+| `make formal` | 743 s | 1,324 s | in the background; lookup tasks 798 s of CPU (`bloom` at depth 12 the largest), flow table tasks 526 s |
 
 `make model` (Debian package rumur), `make ct-churn`, `make synth`, `make pnr` and the
 gate-level checks (`make gates`) run outside CI.
@@ -363,11 +364,15 @@ functions.
   specification sets no bound on command latency.
 - The Bloom no-negative property is decided only for the Bloom counters and filter. That
   the update engine keeps every visible slot inside its entry's live window is checked on
-  the RTL by the `bloom` task of `make formal`, which CI runs bounded at depth 12: no
-  failure in the first 12 cycles from any table state that meets the Bloom invariant. Two
+  the RTL by the `bloom` task of `make formal`, which CI runs bounded at depth 15: no
+  failure in the first 15 cycles from any table state that meets the Bloom invariant. Two
   attempts to decide it failed. k-induction (k=6) fails its induction step from an engine
   state that the invariant leaves free, and `abc pdr` on the 44,907-latch model gave no
-  result in 359 CPU seconds. Depth 12 is the largest that fits the CI budget. The protocol
+  result in 359 CPU seconds. The harness cannot close by induction as written, because a
+  stored key's hash is tied only to the start table and the last four command keys (see the
+  verification document, *Bloom prefilter proof*), and no new harness was written. Depth 15
+  (623 CPU seconds) is the largest measured depth that ends within the wall time of the CI
+  stages beside it. The protocol
   side is checked by the Murphi message model, and the property is asserted in every
   simulation run.
 - The unit layouts of `make pnr` are incomplete. The bank dispatcher (52,507 cells at 2
