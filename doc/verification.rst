@@ -260,7 +260,8 @@ compare. The same seven tasks took 3,488 CPU seconds in CI before the changes be
 (``latency`` about 1,815, ``bloom`` about 1,001). The CPU seconds of one task move from run
 to run. An earlier run, two tasks at a time, gave 243 for ``generation``, 170 for
 ``latency`` and 61 for ``order``, and earlier runs of the tasks that did not change gave
-about twice the figures below (447 for ``generation``, 121 for ``order``).
+about twice the figures below (447 for ``generation``, 121 for ``order``). The ``bloom``
+task ran at depth 12 in this table and now runs at depth 15 (see the Bloom section below).
 
 .. list-table::
    :header-rows: 1
@@ -274,7 +275,7 @@ about twice the figures below (447 for ``generation``, 121 for ``order``).
      - PASS (bounded)
      - 254
      - 201
-   * - ``bloom``
+   * - ``bloom`` (depth 12)
      - PASS (bounded, not decided)
      - 652
      - 480
