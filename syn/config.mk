@@ -111,3 +111,19 @@ endif
 ifneq ($(filter cza_ct_%,$(DESIGN_NAME)),)
 CZA_FILE_LIST = $(CZA_ROOT)/rtl/ct/cza_ct.f
 endif
+
+# flow table units and bank pieces at the shipped build; the pin-heavy ones get a core sized
+# for their ports (bank issue 2,452 port bits, update 7,952, event buffer 3,785, command
+# processor 14,116)
+ifeq ($(DESIGN_NAME),cza_ct_bank_issue)
+export CORE_UTILIZATION = 8
+endif
+ifeq ($(DESIGN_NAME),cza_ct_bank_update)
+export CORE_UTILIZATION = 4
+endif
+ifeq ($(DESIGN_NAME),cza_ct_bank_events)
+export CORE_UTILIZATION = 30
+endif
+ifeq ($(DESIGN_NAME),cza_ct_cmd_proc)
+export CORE_UTILIZATION = 2.5
+endif
