@@ -103,10 +103,6 @@ CFG_cza_update_engine = $(call cza_cfg,8,4,16)
 CFG_cza_bloom_counters = $(call cza_cfg,8,4,16)
 CFG_cza_cmd_processor = $(call cza_cfg,4,2,4)
 
-ifneq ($(CFG_$(DESIGN_NAME)),)
-export VERILOG_TOP_PARAMS = CFG {$(CFG_$(DESIGN_NAME))}
-endif
-
 # connection-tracking flow table: its own file list for cza_ct_top and every cza_ct_ unit
 ifneq ($(filter cza_ct_%,$(DESIGN_NAME)),)
 CZA_FILE_LIST = $(CZA_ROOT)/rtl/ct/cza_ct.f
@@ -126,4 +122,21 @@ export CORE_UTILIZATION = 30
 endif
 ifeq ($(DESIGN_NAME),cza_ct_cmd_proc)
 export CORE_UTILIZATION = 2.5
+endif
+
+# flow table units built smaller, with two banks; every other field is the shipped value
+cza_ct_cfg = cza_ct_pkg::cza_ct_cfg_t'{banks:$(1), rows:256, queue_depth:8, inflight:64, \
+  result_fifo_depth:8, event_buffer_depth:8, event_fifo_entries:64, cmd_fifo_words:64, \
+  rsp_fifo_words:64}
+
+CFG_cza_ct_dispatch = $(call cza_ct_cfg,2)
+CFG_cza_ct_events = $(call cza_ct_cfg,2)
+
+# reduced builds of both blocks
+ifneq ($(CFG_$(DESIGN_NAME)),)
+export VERILOG_TOP_PARAMS = CFG {$(CFG_$(DESIGN_NAME))}
+endif
+
+ifeq ($(DESIGN_NAME),cza_ct_events)
+export CORE_UTILIZATION = 30
 endif
