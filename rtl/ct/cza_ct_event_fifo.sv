@@ -36,7 +36,8 @@ module cza_ct_event_fifo #(
   // storage
   cza_ram_1r1w #(
     .DEPTH(ENTRIES),
-    .WIDTH(WIDTH)
+    .WIDTH(WIDTH),
+    .PAD_TO_MACRO(1'b1)
   ) u_ram (
     .clk_i(clk_i),
     .read_i(read),

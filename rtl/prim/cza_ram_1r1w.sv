@@ -2,6 +2,10 @@ module cza_ram_1r1w #(
   parameter int unsigned DEPTH = 128,
   parameter int unsigned WIDTH = 64,
   parameter bit ALLOW_COLLISION = 1'b0,
+  // used only in the ASAP7 macro build
+  /* verilator lint_off UNUSEDPARAM */
+  parameter bit PAD_TO_MACRO = 1'b0,
+  /* verilator lint_on UNUSEDPARAM */
   localparam int unsigned ADDR_W = (DEPTH <= 1) ? 1 : $clog2(DEPTH)
 ) (
   input  logic              clk_i,
@@ -18,8 +22,9 @@ module cza_ram_1r1w #(
   localparam int unsigned MACRO_WIDTH = 64;
 
 `ifdef CZA_ASAP7_MACROS
-  localparam bit USE_MACRO = (DEPTH * WIDTH > 4096) && (DEPTH % MACRO_DEPTH == 0)
-                             && (WIDTH % MACRO_WIDTH == 0);
+  // a padded array leaves the unused words and bits of its macros unwritten
+  localparam bit USE_MACRO = (DEPTH * WIDTH > 4096) && (PAD_TO_MACRO
+                             || ((DEPTH % MACRO_DEPTH == 0) && (WIDTH % MACRO_WIDTH == 0)));
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif
@@ -29,14 +34,24 @@ module cza_ram_1r1w #(
   assign collision = read_i && write_i && (read_address_i == write_address_i);
 
   if (USE_MACRO) begin : g_macro
-    localparam int unsigned TILE_ROWS = DEPTH / MACRO_DEPTH;
-    localparam int unsigned TILE_COLUMNS = WIDTH / MACRO_WIDTH;
+    localparam int unsigned TILE_ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+    localparam int unsigned TILE_COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+    localparam int unsigned PADDED_W = TILE_COLUMNS * MACRO_WIDTH;
     localparam int unsigned SELECT_W = (TILE_ROWS <= 1) ? 1 : $clog2(TILE_ROWS);
 
-    logic [TILE_ROWS-1:0][WIDTH-1:0] tile_read;
+    logic [PADDED_W-1:0] padded_write;
+    logic [PADDED_W-1:0] padded_mask;
+    logic [TILE_ROWS-1:0][PADDED_W-1:0] tile_read;
     logic [SELECT_W-1:0] read_select;
     logic [SELECT_W-1:0] read_row;
     logic [SELECT_W-1:0] write_row;
+    logic [6:0] macro_read_address;
+    logic [6:0] macro_write_address;
+
+    assign padded_write = PADDED_W'(write_data_i);
+    assign padded_mask = PADDED_W'(write_mask_i);
+    assign macro_read_address = 7'(read_address_i);
+    assign macro_write_address = 7'(write_address_i);
 
     if (TILE_ROWS > 1) begin : g_select
       assign read_row = read_address_i[ADDR_W-1-:SELECT_W];
@@ -57,18 +72,18 @@ module cza_ram_1r1w #(
         fakeregfile_128x64 u_macro (
           .rclk(clk_i),
           .ren_in(read_i && (read_row == SELECT_W'(r))),
-          .raddr_in(read_address_i[6:0]),
+          .raddr_in(macro_read_address),
           .rdata_out(tile_read[r][c*MACRO_WIDTH+:MACRO_WIDTH]),
           .wclk(clk_i),
           .wen_in(write_i && (write_row == SELECT_W'(r))),
-          .waddr_in(write_address_i[6:0]),
-          .wdata_in(write_data_i[c*MACRO_WIDTH+:MACRO_WIDTH]),
-          .wmask_in(write_mask_i[c*MACRO_WIDTH+:MACRO_WIDTH])
+          .waddr_in(macro_write_address),
+          .wdata_in(padded_write[c*MACRO_WIDTH+:MACRO_WIDTH]),
+          .wmask_in(padded_mask[c*MACRO_WIDTH+:MACRO_WIDTH])
         );
       end
     end
 
-    assign read_data_o = tile_read[read_select];
+    assign read_data_o = tile_read[read_select][WIDTH-1:0];
   end else begin : g_model
     logic [WIDTH-1:0] memory [DEPTH];
 
