@@ -913,6 +913,9 @@ word and for the read already in flight, so the port's ready input never reaches
 A word is never read and written in the same cycle. The FIFO delivers one event per cycle
 to a port that is always ready when ``event_fifo_entries`` is at least five. The proof
 build, with four entries, delivers four events in every five cycles.
+In the ASAP7 build the word is padded to 384 bits and the RAM is placed in six
+``fakeregfile_128x64`` macros side by side, except in the proof build, whose four entries
+stay in flip-flops.
 
 Events of one bank leave in the order of their pulses. Events of different banks
 interleave in grant order.
