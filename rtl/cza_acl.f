@@ -7,6 +7,7 @@ rtl/prim/cza_ram_1r1w.sv
 rtl/lookup/cza_h3_unit.sv
 rtl/lookup/cza_mask_hash.sv
 rtl/lookup/cza_bloom_filter.sv
+rtl/lookup/cza_dispatch_channel.sv
 rtl/lookup/cza_bank_dispatch.sv
 rtl/lookup/cza_entry_compare.sv
 rtl/lookup/cza_max_tree.sv

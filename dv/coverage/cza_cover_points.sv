@@ -171,11 +171,11 @@ module cza_dispatch_points
   logic [BANKS-1:0] update_delays_probe;
   logic [BANKS-1:0] queue_stall;
 
-  // the bank queues sit in the generate blocks of the bound dispatcher
+  // the bank queues sit in the channels of the bound dispatcher
   for (genvar b = 0; b < BANKS; b++) begin : g_bank_point
-    assign update_delays_probe[b] = g_bank[b].update_issue && (g_bank[b].count_q != '0)
-                                    && bank_room_i[b];
-    assign queue_stall[b] = active_i && (pending_i[b] != '0) && !g_bank[b].room_one;
+    assign update_delays_probe[b] = g_bank[b].u_channel.update_issue
+                                    && (g_bank[b].u_channel.count_q != '0) && bank_room_i[b];
+    assign queue_stall[b] = active_i && (pending_i[b] != '0) && !g_bank[b].u_channel.room_one;
   end
 
   update_delays_probe_c: cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -216,7 +216,7 @@ module cza_lookup_points
   logic cleanup_traffic_q = 1'b0;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank_point
-    assign queue_busy[b] = u_bank_dispatch.g_bank[b].count_q != '0;
+    assign queue_busy[b] = u_bank_dispatch.g_bank[b].u_channel.count_q != '0;
 
     // a running best and a new match of one key from another tuple
     assign in_bank_tie[b] = g_bank[b].u_entry_compare.merge_probe_q

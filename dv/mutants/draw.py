@@ -87,7 +87,7 @@ def ct_test_for(path):
 def test_for(path):
     if BLOCK == "ct":
         return ct_test_for(path)
-    if "bank_dispatch" in path:
+    if "bank_dispatch" in path or "dispatch_channel" in path:
         return "unit_dispatch"
     if "reorder_resolve" in path or "max_tree" in path:
         return "unit_reorder"

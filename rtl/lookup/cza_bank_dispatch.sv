@@ -34,11 +34,7 @@ module cza_bank_dispatch
   localparam int unsigned STAGED = 2;
   localparam int unsigned BUFFER_KEYS = CREDITS - STAGED;
   localparam int unsigned BUFFER_COUNT_W = $clog2(BUFFER_KEYS + 1);
-  localparam int unsigned DEPTH = CFG.queue_depth;
-  localparam int unsigned POINTER_W = $clog2(DEPTH);
-  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam int unsigned INTERVAL = CFG.update_interval;
-  localparam int unsigned GAP_W = $clog2(INTERVAL);
   localparam int unsigned TREE = 2 ** $clog2(TUPLES);
   localparam int unsigned LEVELS = 5;
   localparam int unsigned PENDING_W = 2;
@@ -101,60 +97,6 @@ module cza_bank_dispatch
     return levels[2] ? PENDING_MANY : (levels[1] ? 2'd2 : (levels[0] ? 2'd1 : 2'd0));
   endfunction
 
-  // first and second request, lowest tuple first, from a log-depth prefix
-  function automatic logic [1:0][TUPLES-1:0] pick_two(input logic [TUPLES-1:0] request);
-    logic [TUPLES-1:0] seen_one;
-    logic [TUPLES-1:0] seen_two;
-    logic [TUPLES-1:0] next_one;
-    logic [TUPLES-1:0] next_two;
-    logic [1:0][TUPLES-1:0] pick;
-    seen_one = request;
-    seen_two = '0;
-    for (int unsigned span = 1; span < TUPLES; span = span * 2) begin
-      next_one = seen_one;
-      next_two = seen_two;
-      for (int unsigned i = span; i < TUPLES; i++) begin
-        next_one[i] = seen_one[i] | seen_one[i-span];
-        next_two[i] = seen_two[i] | seen_two[i-span] | (seen_one[i] & seen_one[i-span]);
-      end
-      seen_one = next_one;
-      seen_two = next_two;
-    end
-    pick[0] = request & ~(seen_one << 1);
-    pick[1] = request & (seen_one << 1) & ~(seen_two << 1);
-    return pick;
-  endfunction
-
-  function automatic logic [TUPLE_W-1:0] tuple_index(input logic [TUPLES-1:0] select);
-    logic [TUPLE_W-1:0] index;
-    index = '0;
-    for (int unsigned t = 0; t < TUPLES; t++) begin
-      index |= select[t] ? TUPLE_W'(t) : '0;
-    end
-    return index;
-  endfunction
-
-  function automatic cza_tuple_cfg_t tuple_config(input logic [TUPLES-1:0] select,
-                                                  input cza_tuple_cfg_t [TUPLES-1:0] configs);
-    cza_tuple_cfg_t config_word;
-    config_word = '0;
-    for (int unsigned t = 0; t < TUPLES; t++) begin
-      config_word |= configs[t] & {$bits(cza_tuple_cfg_t){select[t]}};
-    end
-    return config_word;
-  endfunction
-
-  function automatic logic [ROW_W-1:0] bucket_row(input logic [TUPLES-1:0] select,
-                                                  input cza_bucket_pair_t [TUPLES-1:0] buckets,
-                                                  input logic right);
-    logic [ROW_W-1:0] row;
-    row = '0;
-    for (int unsigned t = 0; t < TUPLES; t++) begin
-      row |= (right ? buckets[t].right.row : buckets[t].left.row) & {ROW_W{select[t]}};
-    end
-    return row;
-  endfunction
-
   /* verilator lint_on UNUSEDSIGNAL */
 
   key_entry_t in_entry;
@@ -163,7 +105,7 @@ module cza_bank_dispatch
   key_entry_t load_entry;
   key_entry_t staged_q [STAGED];
   key_tag_t current_tag;
-  cza_bucket_pair_t [TUPLES-1:0] current_buckets;
+  logic [1:0][TUPLES-1:0][ROW_W-1:0] current_rows;
   logic [STAGED-1:0] staged_valid_q;
   logic head_q;
   logic active;
@@ -231,7 +173,6 @@ module cza_bank_dispatch
   assign active = staged_valid_q[head_q];
   assign other_valid = staged_valid_q[!head_q];
   assign current_tag = staged_q[head_q].tag;
-  assign current_buckets = staged_q[head_q].buckets;
   assign tail = active ? !head_q : head_q;
   assign tail_free = !staged_valid_q[tail];
   assign load = buffer_pop || bypass;
@@ -255,6 +196,14 @@ module cza_bank_dispatch
   always_ff @(posedge clk_i) begin
     if (load) begin
       staged_q[tail] <= load_entry;
+    end
+  end
+
+  // bucket rows of the key in dispatch, left half then right half
+  always_comb begin
+    for (int unsigned t = 0; t < TUPLES; t++) begin
+      current_rows[0][t] = staged_q[head_q].buckets[t].left.row;
+      current_rows[1][t] = staged_q[head_q].buckets[t].right.row;
     end
   end
 
@@ -295,168 +244,46 @@ module cza_bank_dispatch
   assign dispatch_seq_o = current_tag.seq;
   assign dispatch_mask_o = mask_q | bank_taken;
 
-  // per bank: selection, queue, update slot and issue
+  // per bank: probe count and channel
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     localparam bit RIGHT = (b >= HALF);
 
-    logic [1:0][TUPLES-1:0] pick;
-    /* verilator lint_off UNUSEDSIGNAL */
-    // the low levels are already held in the saturated count
     logic [LEVELS-1:0] levels;
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic room_one;
-    logic room_two;
-    logic push_first;
-    logic push_second;
-    probe_t probe_first;
-    probe_t probe_second;
-    probe_t entries_q [DEPTH];
-    logic [POINTER_W-1:0] read_q;
-    logic [POINTER_W-1:0] write_q;
-    logic [POINTER_W-1:0] write_next;
-    logic [COUNT_W-1:0] count_q;
-    logic pop;
-    logic update_issue;
-    logic slot_valid_q;
-    bank_req_t slot_q;
-    logic [GAP_W-1:0] gap_q;
-    logic probe_valid_q;
-    probe_t probe_q;
-    logic update_valid_q;
-    bank_req_t update_q;
 
-    // up to two probes as the queue allows
-    assign room_one = (32'(count_q) < DEPTH);
-    assign room_two = (32'(count_q) < DEPTH - 1);
-    assign push_first = (pending_q[b] != '0) && room_one;
-    assign push_second = (pending_q[b] > 2'd1) && room_two;
-    assign more[b] = ((pending_q[b] != '0) && !room_one) || ((pending_q[b] > 2'd1) && !room_two)
-                     || (pending_q[b] == PENDING_MANY);
-    assign bank_taken[b] = push_first;
-
-    assign pick = pick_two(remaining_q[b]);
-    assign granted[b] = (pick[0] & {TUPLES{room_one}}) | (pick[1] & {TUPLES{room_two}});
-
-    // the count saturates at three, so four and five are read off the vector to step it down
     assign levels = count_levels(remaining_q[b]);
 
-    always_comb begin
-      pending_kept[b] = pending_q[b] - PENDING_W'(push_first) - PENDING_W'(push_second);
-      if (pending_q[b] == PENDING_MANY) begin
-        if (push_second) begin
-          pending_kept[b] = levels[4] ? PENDING_MANY : (levels[3] ? 2'd2 : 2'd1);
-        end else if (push_first) begin
-          pending_kept[b] = levels[3] ? PENDING_MANY : 2'd2;
-        end
-      end
-    end
-
-    always_comb begin
-      probe_first.seq = current_tag.seq;
-      probe_first.generation = current_tag.generation;
-      probe_first.last = !more[b] && !push_second;
-      probe_first.tuple = tuple_index(pick[0]);
-      probe_first.tuple_cfg = tuple_config(pick[0], tuple_cfg_i);
-      probe_first.row = bucket_row(pick[0], current_buckets, RIGHT);
-      probe_first.key = current_tag.key;
-
-      probe_second.seq = current_tag.seq;
-      probe_second.generation = current_tag.generation;
-      probe_second.last = !more[b];
-      probe_second.tuple = tuple_index(pick[1]);
-      probe_second.tuple_cfg = tuple_config(pick[1], tuple_cfg_i);
-      probe_second.row = bucket_row(pick[1], current_buckets, RIGHT);
-      probe_second.key = current_tag.key;
-    end
-
-    // bank queue
-    // the two free entries past the tail are written whenever a key is in dispatch, so the
-    // write enables come from registers and only the count waits for the selection
-    assign write_next = write_q + POINTER_W'(1);
-
-    always_ff @(posedge clk_i) begin
-      if (active && room_one) begin
-        entries_q[write_q] <= probe_first;
-      end
-      if (active && room_two) begin
-        entries_q[write_next] <= probe_second;
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        read_q <= '0;
-        write_q <= '0;
-        count_q <= '0;
-      end else begin
-        write_q <= write_q + POINTER_W'(push_first) + POINTER_W'(push_second);
-        if (pop) begin
-          read_q <= read_q + POINTER_W'(1);
-        end
-        count_q <= count_q + COUNT_W'(push_first) + COUNT_W'(push_second) - COUNT_W'(pop);
-      end
-    end
-
-    // update slot and window
-    assign update_req_ready_o[b] = !slot_valid_q;
-    assign update_issue = slot_valid_q && (gap_q == '0);
-    assign pop = !update_issue && (count_q != '0) && bank_room_i[b];
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        slot_valid_q <= 1'b0;
-        gap_q <= '0;
-      end else begin
-        if (update_issue) begin
-          slot_valid_q <= 1'b0;
-        end else if (update_req_valid_i[b]) begin
-          slot_valid_q <= 1'b1;
-        end
-        if (update_issue) begin
-          gap_q <= GAP_W'(INTERVAL - 1);
-        end else if (gap_q != '0) begin
-          gap_q <= gap_q - GAP_W'(1);
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (update_req_valid_i[b] && !slot_valid_q) begin
-        slot_q <= update_req_i[b];
-      end
-    end
-
-    // issue register
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        probe_valid_q <= 1'b0;
-        update_valid_q <= 1'b0;
-      end else begin
-        probe_valid_q <= pop;
-        update_valid_q <= update_issue;
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (pop) begin
-        probe_q <= entries_q[read_q];
-      end
-      if (update_issue) begin
-        update_q <= slot_q;
-      end
-    end
-
-    assign probe_valid_o[b] = probe_valid_q;
-    assign probe_o[b] = probe_q;
-    assign update_valid_o[b] = update_valid_q;
-    assign update_o[b] = update_q;
+    cza_dispatch_channel #(
+      .CFG(CFG),
+      .key_tag_t(key_tag_t),
+      .probe_t(probe_t),
+      .bank_req_t(bank_req_t)
+    ) u_channel (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .active_i(active),
+      .tag_i(current_tag),
+      .rows_i(current_rows[RIGHT]),
+      .tuple_cfg_i(tuple_cfg_i),
+      .remaining_i(remaining_q[b]),
+      .pending_i(pending_q[b]),
+      .levels_i(levels),
+      .granted_o(granted[b]),
+      .pending_o(pending_kept[b]),
+      .more_o(more[b]),
+      .taken_o(bank_taken[b]),
+      .bank_room_i(bank_room_i[b]),
+      .probe_valid_o(probe_valid_o[b]),
+      .probe_o(probe_o[b]),
+      .update_req_valid_i(update_req_valid_i[b]),
+      .update_req_i(update_req_i[b]),
+      .update_req_ready_o(update_req_ready_o[b]),
+      .update_valid_o(update_valid_o[b]),
+      .update_o(update_o[b])
+    );
   end
 
 `ifndef SYNTHESIS
-  // sizes the queue logic relies on
-  if ((DEPTH & (DEPTH - 1)) != 0 || DEPTH < 2) begin : g_depth_check
-    $error("bank queue depth must be a power of two");
-  end
+  // sizes the dispatch logic relies on
   if ((BANKS % 2) != 0 || TUPLES < 2 || INTERVAL < 2) begin : g_size_check
     $error("bank count must be even, tuples and update interval at least two");
   end
@@ -513,50 +340,18 @@ module cza_bank_dispatch
   end
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank_check
-    logic [$clog2(INTERVAL + 1)-1:0] since_update_q;
-
-    assign pushed_last[b] = (g_bank[b].push_first && g_bank[b].probe_first.last)
-                            || (g_bank[b].push_second && g_bank[b].probe_second.last);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        since_update_q <= ($clog2(INTERVAL + 1))'(INTERVAL);
-      end else if (update_valid_o[b]) begin
-        since_update_q <= ($clog2(INTERVAL + 1))'(1);
-      end else if (32'(since_update_q) < INTERVAL) begin
-        since_update_q <= since_update_q + 1'b1;
-      end
-    end
+    assign pushed_last[b] = (g_bank[b].u_channel.push_first
+                             && g_bank[b].u_channel.probe_first.last)
+                            || (g_bank[b].u_channel.push_second
+                                && g_bank[b].u_channel.probe_second.last);
 
     // saturated count against the vector
     pending_count_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(pending_q[b]) == (($countones(remaining_q[b]) > 3) ? 3 : $countones(remaining_q[b])));
-    push_picks_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (g_bank[b].push_first == ((granted[b] & g_bank[b].pick[0]) != '0))
-      && (g_bank[b].push_second == ((granted[b] & g_bank[b].pick[1]) != '0)));
-
-    // queue and issue
-    queue_no_overflow_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      32'(g_bank[b].count_q) + 32'(g_bank[b].push_first) + 32'(g_bank[b].push_second) <= DEPTH);
-    queue_no_underflow_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      g_bank[b].pop |-> (g_bank[b].count_q != '0));
-    push_in_order_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      g_bank[b].push_second |-> g_bank[b].push_first);
-    probe_needs_room_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      g_bank[b].pop |-> bank_room_i[b]);
-    probe_or_update_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(probe_valid_o[b] && update_valid_o[b]));
-    update_spacing_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      update_valid_o[b] |-> (32'(since_update_q) >= INTERVAL));
-    update_slot_holds_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      g_bank[b].slot_valid_q && !g_bank[b].update_issue |=>
-      g_bank[b].slot_valid_q && $stable(g_bank[b].slot_q));
 
     // one last probe per bank and key
     last_once_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (g_bank[b].push_first || g_bank[b].push_second) |-> !closed_q[b]);
-    last_at_end_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      g_bank[b].push_first && g_bank[b].probe_first.last |-> !g_bank[b].push_second);
+      (g_bank[b].u_channel.push_first || g_bank[b].u_channel.push_second) |-> !closed_q[b]);
     last_per_key_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
       done |-> (dispatch_mask_o[b] == (closed_q[b] || pushed_last[b])));
   end
