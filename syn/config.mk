@@ -140,3 +140,10 @@ endif
 ifeq ($(DESIGN_NAME),cza_ct_events)
 export CORE_UTILIZATION = 30
 endif
+
+# one bank channel of the lookup dispatcher at shipped parameters, 2,673 port bits on 21,024
+# cells (2,992 um2). the ports need about 270 um of die edge and a core at 40 percent gives
+# about 360 um, so the core is sized for the cells. above about 75 percent the pins no longer fit
+ifeq ($(DESIGN_NAME),cza_dispatch_channel)
+export CORE_UTILIZATION = 40
+endif
