@@ -4,7 +4,7 @@ FILES := rtl/cza_acl.f
 export TMPDIR := /tmp
 
 .PHONY: lint lint-shipped lint-ct test test-acl test-ct elab coverage coverage-acl coverage-ct mutants model ct-churn formal synth pnr \
-  gates gate-synth gate-sim gate-reset clean
+  gates gate-synth gate-sim gate-reset ct-gates ct-gate-synth ct-gate-sim ct-gate-reset clean
 
 # the shipped build, then the ends of the parameter ranges and the proof build
 RANGES := 8,4,16 32,4,16 8,16,64 24,12,32 4,2,4
@@ -174,6 +174,41 @@ gate-sim:
 
 gate-reset:
 	$(GATE_ENV) bash dv/gate/run_reset.sh
+
+# the flow table's gate-level checks on 2 banks of 64 rows with an event FIFO of 16. the proof
+# build's 4 rows and 4 event FIFO entries are below the simulated range and fail bound checks of
+# the RTL testbench. a way RAM of 64 rows still maps to macros, in the low words of one macro row
+CT_GATE_BANKS ?= 2
+CT_GATE_ROWS ?= 64
+CT_GATE_EVENTS ?= 16
+CT_GATE_INFLIGHT ?= 64
+CT_GATE_DIR := build/ct-gate/$(CT_GATE_BANKS)_$(CT_GATE_ROWS)_$(CT_GATE_EVENTS)_$(CT_GATE_INFLIGHT)
+CT_GATE_NETLIST := $(CT_GATE_DIR)/synth/results/asap7/cza_ct_gate_top/base/1_2_yosys.v
+CT_GATE_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  WORK_HOME=$(CURDIR)/$(CT_GATE_DIR)/synth NUM_CORES=2 DESIGN_NAME=cza_ct_gate_top \
+  CZA_FILE_LIST=$(CURDIR)/$(CT_GATE_DIR)/synth.f \
+  VERILOG_TOP_PARAMS="BANKS $(CT_GATE_BANKS) ROWS $(CT_GATE_ROWS) EVENT_FIFO $(CT_GATE_EVENTS) INFLIGHT $(CT_GATE_INFLIGHT)"
+CT_GATE_ENV = CT_GATE_DIR=$(CT_GATE_DIR) CT_GATE_NETLIST=$(CT_GATE_NETLIST) FLOW_HOME=$(FLOW_HOME) \
+  CT_GATE_BANKS=$(CT_GATE_BANKS) CT_GATE_ROWS=$(CT_GATE_ROWS) CT_GATE_EVENTS=$(CT_GATE_EVENTS) \
+  CT_GATE_INFLIGHT=$(CT_GATE_INFLIGHT)
+
+# both checks run even when the first one fails
+ct-gates: ct-gate-synth
+	status=0; $(MAKE) ct-gate-sim || status=1; $(MAKE) ct-gate-reset || status=1; exit $$status
+
+# the last cell count of the report is the design total, also in a hierarchical report
+ct-gate-synth:
+	mkdir -p $(CT_GATE_DIR)
+	{ sed -e 's|//.*||' $(CT_FILES); echo dv/ct/gate/cza_ct_gate_top.sv; } | awk 'NF' >$(CT_GATE_DIR)/synth.f
+	$(CT_GATE_FLOW) synth
+	awk '/ cells$$/ {count = $$1} END {if (count == "") exit 1; print "cells:", count}' \
+	  $(CT_GATE_DIR)/synth/reports/asap7/cza_ct_gate_top/base/synth_stat.txt
+
+ct-gate-sim:
+	$(CT_GATE_ENV) bash dv/ct/gate/run_sim.sh
+
+ct-gate-reset:
+	$(CT_GATE_ENV) bash dv/ct/gate/run_reset.sh
 
 clean:
 	rm -rf build
