@@ -1,3 +1,4 @@
+`include "dv/ct/formal/cza_ct_latency_pkg.sv"
 `include "dv/ct/formal/cza_ct_properties_sva.sv"
 `include "dv/ct/formal/cza_ct_bank_properties_sva.sv"
 
@@ -17,7 +18,8 @@ bind cza_ct_top cza_ct_properties_sva #(
   .event_ready_i(event_ready_i),
   .event_free_i(event_free),
   .event_level_i(event_level),
-  .drops_i(drops)
+  .drops_i(drops),
+  .command_busy_i(command_busy)
 );
 
 bind cza_ct_bank cza_ct_bank_properties_sva #(

@@ -1,5 +1,6 @@
 module cza_ct_properties_sva
   import cza_ct_pkg::*;
+  import cza_ct_latency_pkg::*;
 #(
   parameter cza_ct_cfg_t CFG = CT_CFG_SHIPPED,
   localparam int unsigned BANKS = CFG.banks,
@@ -19,11 +20,14 @@ module cza_ct_properties_sva
   input logic                                 event_ready_i,
   input logic [BANKS-1:0][EVENT_FREE_W-1:0]   event_free_i,
   input logic [EVENT_LEVEL_W-1:0]             event_level_i,
-  input logic [EVENT_KINDS-1:0]               drops_i
+  input logic [EVENT_KINDS-1:0]               drops_i,
+  input logic                                 command_busy_i
 );
 
   localparam int unsigned COUNT_W = 32;
   localparam int unsigned SEQS = 2 ** SEQ_W;
+  localparam int unsigned LATENCY_BOUND = ct_latency_bound(CFG.inflight, 1'b0);
+  localparam int unsigned LATENCY_BOUND_COMMANDS = ct_latency_bound(CFG.inflight, 1'b1);
 
   // requests accepted and results taken
   logic accept;
@@ -105,6 +109,42 @@ module cza_ct_properties_sva
     end
   end
 
+  // acceptance cycle of every request in flight
+  logic [COUNT_W-1:0] cycle_q;
+  logic [COUNT_W-1:0] accepted_cycle_q [SEQS];
+  logic [COUNT_W-1:0] oldest_age;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycle_q <= '0;
+    end else begin
+      cycle_q <= cycle_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      accepted_cycle_q[SEQ_W'(accepted_q)] <= cycle_q;
+    end
+  end
+
+  assign oldest_age = cycle_q - accepted_cycle_q[oldest_seq];
+
+  // The bound applies only while the result port has been ready in every cycle since no request
+  // was in flight, and the larger one applies when a command ran in that time.
+  logic ready_run_q;
+  logic commanded_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_run_q <= 1'b1;
+      commanded_q <= 1'b0;
+    end else begin
+      ready_run_q <= (in_flight == '0) || (ready_run_q && result_ready_i);
+      commanded_q <= command_busy_i || (commanded_q && (in_flight != '0));
+    end
+  end
+
   // one result per accepted request, in acceptance order
   in_flight_bounded_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
     in_flight <= COUNT_W'(CFG.inflight));
@@ -119,6 +159,14 @@ module cza_ct_properties_sva
     bank_result_once_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
       bank_result_valid_i[b] |-> fresh[b]);
   end
+
+  // every result within the latency bound
+  latency_bound_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ready_run_q && (in_flight != '0)
+    |-> oldest_age <= ((commanded_q || command_busy_i) ? COUNT_W'(LATENCY_BOUND_COMMANDS)
+                                                       : COUNT_W'(LATENCY_BOUND)))
+    else $error("result latency: oldest request %0d cycles old, bound %0d", oldest_age,
+                (commanded_q || command_busy_i) ? LATENCY_BOUND_COMMANDS : LATENCY_BOUND);
 
   // no enabled event is dropped while the event port has been ready
   no_drop_when_ready_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
