@@ -355,6 +355,67 @@ its result FIFO is full.
 Consecutive packets of one key pass a bank at one per clock, because each takes the entry
 from the operation ahead and reads no RAM.
 
+Latency bound
+-------------
+
+The latency of a request is counted from the cycle in which it is accepted to the cycle in
+which its result is taken. With the result port ready the least latency is 12 cycles. The
+request issues in its bank six cycles after acceptance, the bank's result follows four
+cycles after the issue, and the resolve adds two.
+
+The bound below holds for any request stream while ``result_ready_i`` has been high in
+every cycle since the last cycle in which no request was in flight. No request is accepted
+during the initialisation walk, so the walk adds nothing. While the result port is held
+the results wait for it, and no bound applies until no request is in flight again. A
+creation searches for a relocation path once and answers FULL when it finds none, so every
+bank operation ends within a fixed number of cycles and the bound is finite.
+
+The bound is built from the following worst cases.
+
+===================  ======  ==================================================================
+term                 cycles  worst case
+===================  ======  ==================================================================
+request alone        21      6 to the issue, 13 to the bank result through a two-step
+                             relocation, 2 through the resolve
+each request ahead   13      a packet of the same bank that creates through a two-step
+                             relocation, counted from its issue to the next issue of the bank
+scan row pair        17      3 held by operations in flight on its row, 4 until a packet on
+                             its row can issue, and up to 10 in which its expiry batch leaves
+                             ahead of newer creation events, so committing packets wait for
+                             event room
+command operation    26      3 held by operations in flight, 10 waiting for event room and 13
+                             for a two-step relocation (insert)
+===================  ======  ==================================================================
+
+A request has at most ``inflight - 1`` requests ahead of it. The bound charges each of them
+to the request's own bank at the cost of a two-step relocation, which holds the issue stage
+longer than a row hazard (4 cycles) or a wait for result or event room. Requests of other
+banks run in parallel, and their results leave the resolve one per cycle.
+
+While packets wait, a bank issues one maintenance operation in every 64 cycles. Two more can
+delay the request: one that issued while the queue was empty and is still in flight when the
+request arrives, and one that the held token lets through at once. With ``M`` the cost of a
+maintenance operation, 17 while no command runs and 26 while one runs, the latency ``L``
+satisfies ``L <= 21 + 13 x (inflight - 1) + M x (2 + L / 64)``. The bound is therefore::
+
+   L_max = ceil(64 x (21 + 13 x (inflight - 1) + 2 x M) / (64 - M))
+
+A command runs from the cycle after the command processor takes it to the cycle in which it
+pushes its response, and a flush is a command. The larger value applies when a command ran
+at any time since no request was last in flight.
+
+=====================================  ========  ==================  ==================
+build                                  inflight  no command running  a command running
+=====================================  ========  ==================  ==================
+shipped, and every build of the tests  64        1,191               1,503
+proofs (``CT_CFG_PROOF``)              16        341                 452
+=====================================  ========  ==================  ==================
+
+At the proof size one bank can hold every request ahead. At the shipped size it cannot,
+because a bank's queue holds 8 requests and its results leave as soon as they are the
+oldest, so the bound is not tight there. The 64-cycle limit of the ``established`` test
+(see the verification document) applies to that test's load only.
+
 Front path
 ==========
 
