@@ -14,6 +14,10 @@ rtl/ct/cza_ct_bank_issue.sv
 rtl/ct/cza_ct_relocate.sv
 rtl/ct/cza_ct_bank_update.sv
 rtl/ct/cza_ct_bank_events.sv
+rtl/ct/cza_ct_bank_read.sv
+rtl/ct/cza_ct_bank_forward.sv
+rtl/ct/cza_ct_bank_stages.sv
+rtl/ct/cza_ct_bank_retire.sv
 rtl/ct/cza_ct_bank.sv
 rtl/ct/cza_ct_resolve.sv
 rtl/ct/cza_ct_aging.sv

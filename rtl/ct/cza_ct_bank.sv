@@ -56,7 +56,6 @@ module cza_ct_bank #(
   localparam int unsigned EVENT_QUEUE_DEPTH = 8;
   localparam int unsigned QUEUE_COUNT_W = $clog2(EVENT_QUEUE_DEPTH + 1);
   localparam int unsigned PENDING_W = QUEUE_COUNT_W + 1;
-  localparam int unsigned REMOVED_W = $clog2(RESIDENTS + 1);
 
   // stages: issue reads both ways, C compares, U updates, W writes back
   logic issue;
@@ -79,15 +78,10 @@ module cza_ct_bank #(
   cza_ct_bank_result_t w_result;
   logic w_response_valid;
   cza_ct_maint_rsp_t w_response;
-  logic w_create_event;
-  cza_ct_event_t w_event;
   logic w_created;
   logic [RESIDENTS-1:0] w_removed;
-  cza_ct_pair_t last_rows;
-  cza_ct_location_t last_location;
 
   cza_ct_pair_t read_data;
-  cza_ct_location_t c_location;
   cza_ct_pair_t source_rows;
   cza_ct_location_t source_location;
 
@@ -129,16 +123,11 @@ module cza_ct_bank #(
   cza_ct_kind_e relocate_kind;
   logic [SEQ_W-1:0] relocate_seq;
 
-  logic [WAYS-1:0] ram_enable;
   logic [WAYS-1:0] ram_write;
-  logic [WAYS-1:0][ADDR_W-1:0] ram_address;
   logic [WAYS-1:0][ADDR_W-1:0] room_address;
-  cza_ct_pair_t ram_write_data;
-
   logic [WAYS-1:0][CFG.rows-1:0] room;
   logic [WAYS-1:0] room_value;
 
-  logic [ROW_W:0] init_row;
   logic init_busy;
 
   logic event_push;
@@ -151,7 +140,6 @@ module cza_ct_bank #(
   logic results_out;
   logic expired_pulse;
 
-  logic [REMOVED_W-1:0] removed_count;
   logic [OCCUPANCY_W-1:0] occupancy;
 
   // issue
@@ -195,56 +183,38 @@ module cza_ct_bank #(
     .maint_issue_o(maint_issue_o)
   );
 
-  // way rams; the has-room flags take room_address, which no read of the issue stage drives
-  always_comb begin
-    ram_enable = '0;
-    ram_write = '0;
-    room_address = '0;
-    ram_write_data = w_rows;
-    if (init_busy) begin
-      ram_enable = '1;
-      ram_write = '1;
-      room_address = {WAYS{init_row[ADDR_W-1:0]}};
-      ram_write_data = '0;
-    end else if (relocate_busy) begin
-      ram_enable = relocate_enable;
-      ram_write = relocate_write;
-      room_address = relocate_address;
-      for (int unsigned way = 0; way < WAYS; way++) begin
-        if (relocate_far[way]) begin
-          ram_write_data[way] = u_rows[way];
-        end
-      end
-    end else begin
-      for (int unsigned way = 0; way < WAYS; way++) begin
-        ram_write[way] = w_valid && w_write[way];
-        ram_enable[way] = ram_write[way] || (issue && issue_op.source == SOURCE_RAM);
-        room_address[way] = ct_op_row(w_op, way[0])[ADDR_W-1:0];
-      end
-    end
-    ram_address = room_address;
-    for (int unsigned way = 0; way < WAYS; way++) begin
-      if (!init_busy && !relocate_busy && !ram_write[way]) begin
-        ram_address[way] = ct_op_row(issue_op, way[0])[ADDR_W-1:0];
-      end
-    end
-  end
-
-  for (genvar way = 0; way < WAYS; way++) begin : g_way
-    cza_ram_sp #(
-      .DEPTH(CFG.rows),
-      .WIDTH(ROW_DATA_W)
-    ) u_ram (
-      .clk_i(clk_i),
-      .enable_i(ram_enable[way]),
-      .write_i(ram_write[way]),
-      .address_i(ram_address[way]),
-      .write_data_i(ram_write_data[way]),
-      .read_data_o(read_data[way])
-    );
-
-    assign room_value[way] = ct_free_count(ram_write_data[way]) != '0;
-  end
+  // way rams, compare and the update stage rows
+  cza_ct_bank_read #(
+    .CFG(CFG)
+  ) u_read (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .issue_i(issue),
+    .issue_op_i(issue_op),
+    .c_valid_i(c_valid),
+    .c_op_i(c_op),
+    .replay_i(replay),
+    .w_valid_i(w_valid),
+    .w_op_i(w_op),
+    .w_write_i(w_write),
+    .w_rows_i(w_rows),
+    .relocate_start_i(relocate_start),
+    .relocate_busy_i(relocate_busy),
+    .relocate_enable_i(relocate_enable),
+    .relocate_write_i(relocate_write),
+    .relocate_address_i(relocate_address),
+    .relocate_far_i(relocate_far),
+    .far_load_i(far_load),
+    .far_rows_i(far_rows),
+    .read_data_o(read_data),
+    .u_rows_o(u_rows),
+    .u_location_o(u_location),
+    .ram_write_o(ram_write),
+    .room_address_o(room_address),
+    .room_value_o(room_value),
+    .init_busy_o(init_busy),
+    .init_row_o(init_row_o)
+  );
 
   cza_ct_room_flags #(
     .CFG(CFG)
@@ -257,38 +227,21 @@ module cza_ct_bank #(
     .room_o(room)
   );
 
-  // compare: the key against the eight slots on the ram output
-  always_comb begin
-    c_location = '0;
-    if (c_op.kind == KIND_COMMAND && c_op.command == MAINT_READ) begin
-      c_location = '{present: 1'b1, way: c_op.way, slot: c_op.slot};
-    end else if (ct_has_key(c_op)) begin
-      for (int way = WAYS - 1; way >= 0; way--) begin
-        for (int slot = SLOTS - 1; slot >= 0; slot--) begin
-          if (read_data[way][slot].valid && read_data[way][slot].key == c_op.key) begin
-            c_location = '{present: 1'b1, way: way[0], slot: SLOT_W'(slot)};
-          end
-        end
-      end
-    end
-  end
-
   // update: rows from the ram, or from the operation one or two ahead
-  always_comb begin
-    unique case (u_op.source)
-      SOURCE_WRITE: begin
-        source_rows = w_rows;
-        source_location = w_location;
-      end
-      SOURCE_LAST: begin
-        source_rows = last_rows;
-        source_location = last_location;
-      end
-      default: begin
-        source_rows = u_rows;
-        source_location = u_location;
-      end
-    endcase
+  for (genvar way = 0; way < WAYS; way++) begin : g_forward
+    cza_ct_bank_forward u_forward (
+      .clk_i(clk_i),
+      .u_valid_i(u_valid),
+      .source_i(u_op.source),
+      .u_row_i(u_rows[way]),
+      .update_row_i(update_rows[way]),
+      .relocate_start_i(relocate_start),
+      .near_load_i(near_load && near_way == way[0]),
+      .near_row_i(near_row),
+      .w_valid_i(w_valid),
+      .source_row_o(source_rows[way]),
+      .w_row_o(w_rows[way])
+    );
   end
 
   cza_ct_bank_update #(
@@ -321,66 +274,48 @@ module cza_ct_bank #(
   assign relocate_start = u_valid && update_relocate;
 
   // pipeline registers
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      c_valid <= 1'b0;
-      replay <= 1'b0;
-      u_valid <= 1'b0;
-      w_valid <= 1'b0;
-    end else begin
-      if (relocate_start) begin
-        replay <= c_valid;
-        u_valid <= 1'b0;
-        w_valid <= 1'b0;
-      end else begin
-        c_valid <= issue || (replay && !issue_replay);
-        if (issue_replay) begin
-          replay <= 1'b0;
-        end
-        u_valid <= c_valid && !replay;
-        w_valid <= u_valid && update_retire;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (issue && !relocate_start) begin
-      c_op <= issue_op;
-    end
-    if (c_valid && !replay && !relocate_start) begin
-      u_op <= c_op;
-      u_rows <= read_data;
-      u_location <= c_location;
-    end else if (far_load) begin
-      u_rows <= far_rows;
-    end
-
-    if (u_valid) begin
-      w_op <= u_op;
-      w_rows <= relocate_start ? source_rows : update_rows;
-      w_write <= update_write;
-      w_location <= update_location;
-      w_result_valid <= update_result_valid;
-      w_result <= update_result;
-      w_response_valid <= update_response_valid;
-      w_response <= update_response;
-      w_create_event <= update_create_event;
-      w_event <= update_event;
-      w_created <= update_created;
-      w_removed <= update_removed;
-    end else if (near_load) begin
-      w_rows[near_way] <= near_row;
-    end
-    if (relocate_start) begin
-      relocate_kind <= u_op.kind;
-      relocate_seq <= u_op.seq;
-    end
-
-    if (w_valid) begin
-      last_rows <= w_rows;
-      last_location <= w_location;
-    end
-  end
+  cza_ct_bank_stages u_stages (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .issue_i(issue),
+    .issue_op_i(issue_op),
+    .issue_replay_i(issue_replay),
+    .relocate_start_i(relocate_start),
+    .update_retire_i(update_retire),
+    .update_write_i(update_write),
+    .update_result_valid_i(update_result_valid),
+    .update_result_i(update_result),
+    .update_response_valid_i(update_response_valid),
+    .update_response_i(update_response),
+    .update_create_event_i(update_create_event),
+    .update_event_i(update_event),
+    .update_created_i(update_created),
+    .update_removed_i(update_removed),
+    .update_location_i(update_location),
+    .u_location_i(u_location),
+    .relocate_event_valid_i(relocate_event_valid),
+    .relocate_event_i(relocate_event),
+    .c_valid_o(c_valid),
+    .c_op_o(c_op),
+    .replay_o(replay),
+    .u_valid_o(u_valid),
+    .u_op_o(u_op),
+    .w_valid_o(w_valid),
+    .w_op_o(w_op),
+    .w_write_o(w_write),
+    .w_result_valid_o(w_result_valid),
+    .w_result_o(w_result),
+    .w_response_valid_o(w_response_valid),
+    .w_response_o(w_response),
+    .w_created_o(w_created),
+    .w_removed_o(w_removed),
+    .w_location_o(w_location),
+    .source_location_o(source_location),
+    .relocate_kind_o(relocate_kind),
+    .relocate_seq_o(relocate_seq),
+    .event_push_o(event_push),
+    .event_push_data_o(event_push_data)
+  );
 
   // relocation
   cza_ct_relocate #(
@@ -420,9 +355,6 @@ module cza_ct_bank #(
     .entry_o(relocate_entry)
   );
 
-  // events
-  assign event_push = (w_valid && w_create_event) || relocate_event_valid;
-  assign event_push_data = relocate_event_valid ? relocate_event : w_event;
   // every scan row pair loads the batch, which is empty then, so that the expiry test does
   // not reach the load enables of the batch rows
   assign batch_load = u_valid && u_op.kind == KIND_SCAN;
@@ -447,96 +379,41 @@ module cza_ct_bank #(
     .pending_o(events_pending)
   );
 
-  // results, responses and counters leave from registers
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      result_valid_o <= 1'b0;
-      cmd_rsp_valid_o <= 1'b0;
-      flush_removed_o <= 1'b0;
-      counts_o <= '0;
-      events_recent <= '0;
-      results_out <= '0;
-    end else begin
-      result_valid_o <= (w_valid && w_result_valid)
-                        || (relocate_done && relocate_kind == KIND_PACKET);
-      cmd_rsp_valid_o <= (w_valid && w_response_valid)
-                         || (relocate_done && relocate_kind == KIND_COMMAND);
-      flush_removed_o <= relocate_flush_removed;
-      counts_o <= '0;
-      if (w_valid && w_result_valid) begin
-        counts_o.packet <= 1'b1;
-        counts_o.hit <= w_result.result.status == RESULT_HIT;
-        counts_o.created <= w_result.result.status == RESULT_CREATED;
-        counts_o.miss <= w_result.result.status == RESULT_MISS;
-        counts_o.invalid <= w_result.result.status == RESULT_INVALID;
-      end else if (relocate_done && relocate_kind == KIND_PACKET) begin
-        counts_o.packet <= 1'b1;
-        counts_o.created <= relocate_created;
-        counts_o.full <= !relocate_created;
-      end
-      counts_o.expired <= expired_pulse;
-      events_recent <= {events_recent[0], event_valid_o};
-      results_out <= result_valid_o;
-    end
-  end
+  // results, responses, counters and occupancy
+  cza_ct_bank_retire #(
+    .CFG(CFG)
+  ) u_retire (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .w_valid_i(w_valid),
+    .w_result_valid_i(w_result_valid),
+    .w_result_i(w_result),
+    .w_response_valid_i(w_response_valid),
+    .w_response_i(w_response),
+    .w_created_i(w_created),
+    .w_removed_i(w_removed),
+    .relocate_done_i(relocate_done),
+    .relocate_kind_i(relocate_kind),
+    .relocate_seq_i(relocate_seq),
+    .relocate_created_i(relocate_created),
+    .relocate_handle_i(relocate_handle),
+    .relocate_entry_i(relocate_entry),
+    .relocate_removed_i(relocate_removed),
+    .relocate_flush_removed_i(relocate_flush_removed),
+    .expired_i(expired_pulse),
+    .event_valid_i(event_valid_o),
+    .result_valid_o(result_valid_o),
+    .result_o(result_o),
+    .cmd_rsp_valid_o(cmd_rsp_valid_o),
+    .cmd_rsp_o(cmd_rsp_o),
+    .counts_o(counts_o),
+    .flush_removed_o(flush_removed_o),
+    .occupancy_o(occupancy),
+    .events_recent_o(events_recent),
+    .results_out_o(results_out)
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (w_valid) begin
-      result_o <= w_result;
-      cmd_rsp_o <= w_response;
-    end else if (relocate_done) begin
-      result_o <= '0;
-      result_o.seq <= relocate_seq;
-      cmd_rsp_o <= '0;
-      if (relocate_created) begin
-        result_o.result.status <= RESULT_CREATED;
-        result_o.result.handle <= relocate_handle;
-        result_o.result.state <= relocate_entry.state;
-        result_o.result.mark <= relocate_entry.mark;
-        cmd_rsp_o.status <= MAINT_OK;
-        cmd_rsp_o.handle <= relocate_handle;
-        cmd_rsp_o.entry <= relocate_entry;
-      end else begin
-        result_o.result.status <= RESULT_FULL;
-        cmd_rsp_o.status <= MAINT_FULL;
-      end
-    end
-  end
-
-  // initialisation walk, one row of both ways per cycle
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_row <= '0;
-    end else if (init_busy) begin
-      init_row <= init_row + 1'b1;
-    end
-  end
-
-  assign init_busy = 32'(init_row) < CFG.rows;
   assign init_busy_o = init_busy;
-  assign init_row_o = init_row;
-
-  // occupancy
-  always_comb begin
-    removed_count = '0;
-    if (w_valid) begin
-      for (int unsigned r = 0; r < RESIDENTS; r++) begin
-        removed_count = removed_count + REMOVED_W'(w_removed[r]);
-      end
-    end
-    removed_count = removed_count + REMOVED_W'(relocate_removed);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      occupancy <= '0;
-    end else begin
-      occupancy <= occupancy + OCCUPANCY_W'(w_valid && w_created)
-                   + OCCUPANCY_W'(relocate_done && relocate_created)
-                   - OCCUPANCY_W'(removed_count);
-    end
-  end
-
   assign occupancy_o = occupancy;
   assign busy_o = c_valid || u_valid || w_valid || replay || relocate_busy;
 

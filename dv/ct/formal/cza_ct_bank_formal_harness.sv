@@ -185,9 +185,9 @@ module cza_ct_bank_formal_harness
   logic [WAYS-1:0][SLOTS-1:0] written_watch;
 
   for (genvar w = 0; w < WAYS; w++) begin : g_way
-    assign ram_write[w] = dut.g_way[w].u_ram.enable_i && dut.g_way[w].u_ram.write_i;
-    assign ram_address[w] = dut.g_way[w].u_ram.address_i;
-    assign ram_data[w] = dut.g_way[w].u_ram.write_data_i;
+    assign ram_write[w] = dut.u_read.g_way[w].u_ram.enable_i && dut.u_read.g_way[w].u_ram.write_i;
+    assign ram_address[w] = dut.u_read.g_way[w].u_ram.address_i;
+    assign ram_data[w] = dut.u_read.g_way[w].u_ram.write_data_i;
     for (genvar s = 0; s < SLOTS; s++) begin : g_slot
       assign written_valid[w][s] = ram_data[w][s].valid;
       assign written_watch[w][s] = ram_data[w][s].valid && ram_data[w][s].key == watch_key_q;
