@@ -147,3 +147,20 @@ endif
 ifeq ($(DESIGN_NAME),cza_dispatch_channel)
 export CORE_UTILIZATION = 40
 endif
+
+# pieces of the flow table's bank engine at the shipped build. the read stage holds the twelve
+# way RAM macros, and the forwarding piece is one way's rows, laid out once for both ways.
+# the die edge holds about ten pin slots per micron, so each core is sized for its ports
+# (read 13,353 port bits, forward 7,547, stages 3,719, retire 1,370)
+ifeq ($(DESIGN_NAME),cza_ct_bank_read)
+export CORE_UTILIZATION = 30
+endif
+ifeq ($(DESIGN_NAME),cza_ct_bank_forward)
+export CORE_UTILIZATION = 8
+endif
+ifeq ($(DESIGN_NAME),cza_ct_bank_stages)
+export CORE_UTILIZATION = 12
+endif
+ifeq ($(DESIGN_NAME),cza_ct_bank_retire)
+export CORE_UTILIZATION = 30
+endif
