@@ -7,7 +7,7 @@ netlist_ready
 out=$CT_GATE_DIR/sim
 test=${TEST:-established}
 mkdir -p "$out"
-rm -f "$out/sim" "$out/cells.v"
+rm -f "$out/sim" "$out/cells.v" "$out/inlined.v"
 
 # the gzipped Liberty files are unpacked outside the work tree
 libraries=()
@@ -26,23 +26,19 @@ for group in AO INVBUF OA SEQ SIMPLE; do
   esac
 done
 
-# the netlist is not flattened in yosys, which had reached 5 GB unfinished on this build, so
-# Verilator reads it hierarchical with one model per cell
+# every cell instance is written out as its own statements, because yosys had reached 5 GB
+# unfinished when flattening this netlist, and Verilator had not finished after 19 minutes
+# with the cells as module instances
 SECONDS=0
 status=0
 GATE_LIBERTY="${libraries[*]}" GATE_CELLS=$out/cells.v \
   timeout 600 yosys -q -l "$out/cells.log" -c dv/ct/gate/cells.tcl >/dev/null 2>&1 || status=$?
 [ "$status" -eq 0 ] && [ -s "$out/cells.v" ] || fail "cell models (see $out/cells.log)"
-
-# a cell that the Liberty reader could not model would be an empty module
-awk '/^module / {name = $2; sub(/\(.*/, "", name)} /^ *(assign|always) / {print name}' "$out/cells.v" \
-  | sort -u >"$out/modelled.txt"
-grep -oE "^ +[A-Za-z0-9_]+_ASAP7_75t_R " "$CT_GATE_NETLIST" | awk '{print $1}' | sort >"$out/instances.txt"
-cells=$(wc -l <"$out/instances.txt")
-missing=$(sort -u "$out/instances.txt" | comm -23 - "$out/modelled.txt")
-[ -z "$missing" ] || fail "cells without a model: $(echo $missing)"
-[ "$cells" -gt 0 ] || fail "no ASAP7 cell in $CT_GATE_NETLIST"
-echo "cell models ${SECONDS}s, $cells cells in the netlist"
+python3 dv/ct/gate/inline_cells.py "$out/cells.v" "$CT_GATE_NETLIST" "$out/inlined.v" \
+  >"$out/inline.log" 2>&1 || fail "cell expansion ($(tail -n 1 "$out/inline.log"))"
+cells=$(awk '/ cells of / {print $1}' "$out/inline.log")
+[ -n "$cells" ] && [ "$cells" -gt 0 ] || fail "no ASAP7 cell in $CT_GATE_NETLIST"
+echo "cell expansion ${SECONDS}s, $cells cells"
 
 # the shim stops a build whose testbench configuration differs from the netlist with an
 # elaboration $fatal, which Verilator reports as a warning unless it is made an error
@@ -53,13 +49,13 @@ status=0
 timeout "$build_timeout" verilator --binary --timing --assert -Wno-fatal -Werror-USERFATAL \
   -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique --timescale 1ns/1ps -CFLAGS "${OPT:--O1}" \
-  -j "$build_jobs" --build-jobs "$build_jobs" --output-split "${OUTPUT_SPLIT:-20000}" \
+  -j "$build_jobs" --build-jobs "$build_jobs" --output-split "${OUTPUT_SPLIT:-20000}" ${VERILATOR_FLAGS:-} \
   --Mdir "$out" -o sim --top-module cza_ct_tb_top \
   +define+CZA_CT_GATE_BANKS="$CT_GATE_BANKS" +define+CZA_CT_GATE_ROWS="$CT_GATE_ROWS" \
   +define+CZA_CT_GATE_EVENTS="$CT_GATE_EVENTS" +define+CZA_CT_GATE_INFLIGHT="$CT_GATE_INFLIGHT" \
   -GBANKS="$CT_GATE_BANKS" -GROWS="$CT_GATE_ROWS" -GEVENT_FIFO="$CT_GATE_EVENTS" \
   -GINFLIGHT="$CT_GATE_INFLIGHT" \
-  -f dv/ct/gate/cza_ct_gate_tb.f "$CT_GATE_NETLIST" "$out/cells.v" "${macro_models[@]}" \
+  -f dv/ct/gate/cza_ct_gate_tb.f "$out/inlined.v" "${macro_models[@]}" \
   >"$out/build.log" 2>&1 || status=$?
 [ "$status" -ne 124 ] || fail "gate-level build: time-out after ${build_timeout}s on $cells cells"
 [ "$status" -eq 0 ] || fail "gate-level build (see $out/build.log)"
