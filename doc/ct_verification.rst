@@ -467,9 +467,11 @@ beyond any depth that fits the budget:
   no scan pass runs and that follows a cycle without an advance. The shortest real tick
   period at this size is 1,024 cycles.
 
-The ``order`` task also cuts both hashes and the outputs of the way RAMs, because its checks
-hold for any rows and any table contents. The RAMs and the hash matrix then drop out of its
-model.
+The ``order`` and ``latency`` tasks also cut both hashes and the outputs of the way RAMs.
+The ``order`` checks hold for any rows and any table contents, and free contents only add
+traces, so a latency bound that holds with them holds for the real RAMs. The RAMs and the
+hash matrix then drop out of both models. The ``latency`` task also holds ``result_ready_i``
+high in every cycle.
 
 ``cza_ct_bank_formal_harness`` places one bank (``BANK_INDEX`` 1) with every input free,
 under these rules of its neighbours: every row is below ``rows``, reads and flush row pairs
@@ -503,6 +505,11 @@ Properties
        and no more than ``inflight`` requests are in flight
      - top
      - bounded, depth 24
+   * - ``latency`` (``result_latency_bound``)
+     - every accepted request is taken within 452 cycles, the bound of the specification
+       at this size with commands running
+     - top
+     - bounded, depth 100
    * - ``one_slot`` (``key_in_one_slot``)
      - the watched key is in at most one valid slot of the bank in every cycle, relocations
        included
@@ -540,15 +547,18 @@ CPU seconds are the figure to compare.
 ======================  ======  ========  =====  ===========
 task                    result  engine    depth  CPU seconds
 ======================  ======  ========  =====  ===========
+``latency``             PASS    abc bmc3  100    151
 ``order``               PASS    abc bmc3  24     138
 ``events``              PASS    abc bmc3  26     171
 ``last_write``          PASS    abc bmc3  9      68
 ``occupancy``           PASS    abc bmc3  12     70
 ``one_slot``            PASS    abc bmc3  12     184
-total                                            631
+total                                            782
 ======================  ======  ========  =====  ===========
 
-The depths are the largest that keep the list near 800 CPU seconds. One cycle more roughly
+The ``latency`` figure comes from a later run alone. The depths of the other tasks are the
+largest that kept the list near 800 CPU seconds before ``latency`` was added. One cycle more
+roughly
 doubles or triples a task's solver time, and ``last_write`` at depth 10 ran for more than
 four minutes in its last cycle alone. A planted fault on a copy of the bank, in which a
 packet that forwards from one ahead takes the rows of two ahead, fails ``last_write`` in
@@ -557,8 +567,28 @@ cycle 8.
 ``bank_cover`` fails at depth 10, because its relocation covers cannot be reached there
 (next section).
 
-The specification states no bound on the latency of a result, for the proof size or any
-other, so no latency task runs.
+The ``latency`` task follows one request, as the lookup engine's latency task does. A free
+input picks any request at its acceptance, so every request is covered. The harness counts
+the requests in flight ahead of it and its age, and the request leaves the check when it is
+taken after them. This takes results to leave in acceptance order, which ``order`` checks.
+The age saturates one past the bound.
+
+The first request is accepted in step 9, so no request can pass the bound of 452 cycles
+before step 462. Up to that step the solver refutes every step almost at once, and the run
+grows by about 0.25 CPU seconds and 18 MB per step. Depth 100 takes 151 CPU seconds and
+1.8 GB. At that rate 300 CPU seconds would allow several hundred steps, but a run to step
+462 would need about 8 GB, more than the shared machine has free beside the other stages.
+The task therefore cannot fail at this depth. It shows that the harness and the monitor
+build and hold, and the bound itself is checked only by the assertion in simulation (see
+Assertions in simulation).
+
+The solver slows sharply at the first step in which the check can fail. With the bound
+lowered to 11 cycles, ``abc bmc3`` found the failure in step 21, the first step in which a
+request can be 12 cycles old, after 349 seconds of SAT search. sby then failed to convert the
+trace (an assertion in its witness reader), so the run ended as ERROR, which the summary
+does not count as a pass. With the bound lowered to 40 cycles at depth 70, the solver
+refuted step 50 after 327 seconds, so a request accepted in step 9 is taken within 40
+cycles in every trace, and the run was stopped by its 30-minute limit in step 51.
 
 Reach of the bounds
 -------------------
@@ -576,6 +606,7 @@ The bounded tasks therefore leave these out, and the assertions in simulation co
 * relocations of every kind, for ``one_slot``, ``last_write`` and ``occupancy``,
 * forwarding from two ahead, for ``last_write`` (depth 9),
 * more than a few results at the port, for ``order``,
+* every age above 90 cycles, for ``latency``, which leaves out the whole bound,
 * a bank buffer filled by a long run of creations, for ``events``, which the event FIFO at
   this size drains at four events in five cycles.
 
@@ -587,7 +618,13 @@ assertions into every simulation of ``dv/ct/tb/cza_ct_tb.f``:
 
 * ``cza_ct_properties_sva`` in ``cza_ct_top`` checks results against the bank results kept
   by sequence number, and drops against a flag that is set when the event port holds a
-  valid event not ready and cleared when the event path is empty.
+  valid event not ready and cleared when the event path is empty. It keeps the acceptance
+  cycle of every request in flight and checks the age of the oldest against the latency
+  bound of the specification for the build's ``inflight`` (``latency_bound_a``). The
+  check runs only while ``result_ready_i`` has been high since no request was last in
+  flight, and it takes the larger bound when the command processor has been busy since
+  then. Every test of the list passes with it. With the bound set to 20 cycles on a copy,
+  ``established`` at 4 banks stops at a request 21 cycles old, so the check sees the ages.
 * ``cza_ct_bank_properties_sva`` in every bank keeps a copy of the way RAMs from their write
   ports. It checks that every entry written has one copy in its two candidate rows, that
   the key of the operation in U has at most one, that the entry seen in U is the last one
