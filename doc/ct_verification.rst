@@ -547,13 +547,13 @@ CPU seconds are the figure to compare.
 ======================  ======  ========  =====  ===========
 task                    result  engine    depth  CPU seconds
 ======================  ======  ========  =====  ===========
-``latency``             PASS    abc bmc3  100    151
+``latency``             PASS    abc bmc3  100    127
 ``order``               PASS    abc bmc3  24     138
 ``events``              PASS    abc bmc3  26     171
 ``last_write``          PASS    abc bmc3  9      68
 ``occupancy``           PASS    abc bmc3  12     70
 ``one_slot``            PASS    abc bmc3  12     184
-total                                            782
+total                                            758
 ======================  ======  ========  =====  ===========
 
 The ``latency`` figure comes from a later run alone. The depths of the other tasks are the
@@ -575,7 +575,7 @@ The age saturates one past the bound.
 
 The first request is accepted in step 9, so no request can pass the bound of 452 cycles
 before step 462. Up to that step the solver refutes every step almost at once, and the run
-grows by about 0.25 CPU seconds and 18 MB per step. Depth 100 takes 151 CPU seconds and
+grows by about 0.25 CPU seconds and 18 MB per step. Depth 100 takes 127 CPU seconds and
 1.8 GB. At that rate 300 CPU seconds would allow several hundred steps, but a run to step
 462 would need about 8 GB, more than the shared machine has free beside the other stages.
 The task therefore cannot fail at this depth. It shows that the harness and the monitor
