@@ -5,6 +5,7 @@ module cza_ct_gate_reset_tb;
 
   localparam int RESET_CYCLES = 4;
   localparam logic [11:0] STATE_ADDRESS = 12'h014;
+  localparam int PORT_CHECKS = 11;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -20,7 +21,6 @@ module cza_ct_gate_reset_tb;
   int cycles;
   int cycle;
   int errors = 0;
-  localparam int PORT_CHECKS = 11;
   string port_name[PORT_CHECKS];
   int unknown_samples[PORT_CHECKS];
   int ready_cycle = -1;
