@@ -143,7 +143,15 @@ then way 1 slots 0 to 3. For a resident in way ``w`` its alternate row is in way
    second-level entry whose own alternate row has room (in way ``w``) gives the path: that
    entry moves to the lowest free slot of its alternate row, the resident moves into the
    slot that entry left, and the new entry takes the resident's slot.
-3. With no path the result is table full and nothing changes.
+3. Three steps, when no second-level entry qualifies: the bank reads the alternate rows of
+   the 32 second-level entries. A second-level entry whose alternate row is the resident's
+   own bucket is skipped, because that row would then be written twice. For the residents
+   in order, their second-level entries in slot order, and within each of these alternate
+   rows its slots 0 to 3, the first third-level entry whose own alternate row has room (in
+   way ``1 - w``) gives the path. That entry moves to the lowest free slot of its
+   alternate row, the second-level entry moves into the slot it left, the resident moves
+   into the second-level entry's slot, and the new entry takes the resident's slot.
+4. With no path the result is table full and nothing changes.
 
 A moved entry keeps every field and gets its new location's other candidate row as its
 alternate row, which is the row it came from.
@@ -154,6 +162,8 @@ moved, with its expiry event, and an entry that matches a running flush is remov
 counted in the flush's total and without an event. When the resident is removed, the new
 entry takes its slot and nothing else moves. When the second-level entry is removed, the
 resident moves into the slot that it left and the new entry takes the resident's slot.
+When the third-level entry is removed, the second-level entry moves into its slot and the
+rest of the path moves as above.
 
 Commands create entries by the same rules (insert).
 
@@ -275,7 +285,7 @@ both ways) of every bank, from row 0 upwards, and every bank runs its own part o
 Each row pair is one maintenance operation, which clears every entry past its timeout with
 an expiry event and writes back the rows that changed. The scan's operations use the
 maintenance slots of the bank (see Maintenance slot), so a pass ends within
-``158 x rows + 64`` cycles even with packets waiting on every cycle (see Bank engine, Pass
+``196 x rows + 64`` cycles even with packets waiting on every cycle (see Bank engine, Pass
 bound). ``TICK_PERIOD`` cannot
 be set below ``256 x rows`` cycles (65,536 at 256 rows), so every pass ends before the next
 tick and every entry is examined in every tick. A relocation counts as an examination of
@@ -741,21 +751,21 @@ expiry batch of the previous row pair is not empty, a scan row pair is in C or U
 operation in C, U or W uses one of its rows, or the operation in W writes.
 
 An insert that needs a relocation runs the whole relocation at once, inside its
-maintenance slot. It takes up to ten further cycles and seven further RAM cycles, during
+maintenance slot. It takes up to 29 further cycles and 24 further RAM cycles, during
 which packets wait.
 
 Pass bound
 ----------
 
 A maintenance operation that has its slot can be held by operations in flight on its rows
-(three cycles), by a relocation that started before it (eleven cycles, including the cycle
+(three cycles), by a relocation that started before it (30 cycles, including the cycle
 in which it starts) followed by the replay and drain of the cancelled operation (four
 cycles), and, for an insert, by a full event queue (eight cycles, because the packets wait
-behind it and reserve nothing more). It therefore issues at most 15 cycles after its slot
+behind it and reserve nothing more). It therefore issues at most 34 cycles after its slot
 opens. The expiry batch of the previous scan row pair empties within 16 cycles, well inside
 the 64-cycle interval. With scan and command operations alternating and one slot 64 cycles
-after the previous maintenance issue, the bank issues a scan row pair at least every 158
-cycles, and a pass over ``rows`` row pairs ends within ``158 x rows + 64`` cycles. This is
+after the previous maintenance issue, the bank issues a scan row pair at least every 196
+cycles, and a pass over ``rows`` row pairs ends within ``196 x rows + 64`` cycles. This is
 below the minimum tick period of ``256 x rows`` cycles.
 
 Relocation
@@ -774,15 +784,28 @@ flags    check the has-room flag of the alternate row of each of the eight      
 search   four cycles, resident ``i`` of both ways per cycle: read the alternate  read,
          rows, and in the next cycle check the has-room flags of the alternate   both
          rows of their entries
-choose   the first resident with a second-level entry, or table full             none
+choose   the first resident with a second-level entry                            none
+deep     17 cycles for three steps: in cycle ``k`` (0 to 15) read the alternate  read,
+         rows of second-level entry ``k mod 4`` of resident ``k / 4`` of both    both
+         ways, and in the next cycle check the has-room flags of the alternate
+         rows of their entries
+pick     the first path of three steps, or table full                            none
 path     read the resident's alternate row, and for two steps the                read
-         second-level entry's alternate row
+         second-level entry's alternate row. For three steps read the
+         second-level and the third-level entry's alternate rows instead
+fetch    three steps only: place the third-level entry in its alternate row,     read
+         keep that row in the W register half of way ``1 - w``, and read the
+         resident's and the second-level entry's alternate rows
 place    test the moved entries (past their timeout, or matching a running       none
          flush), place them in the captured rows, and put the new entry in the
          resident's slot
 near     write the creating bucket and the resident's alternate row (both ways)  write
-far      write the second-level entry's alternate row (two steps only)           write
+far      write the second-level entry's alternate row (two and three steps),     write
+         and the third-level entry's alternate row (three steps)
 =======  ======================================================================  =======
+
+The third-level rows are addressed from the alternate rows of the 32 second-level entries,
+which the search step keeps in registers (8 bits each at 256 rows).
 
 ============================  ======  ===================================
 outcome                       cycles  steps
@@ -790,23 +813,30 @@ outcome                       cycles  steps
 one step                      4       flags, path, place, near
 two steps                     10      flags, search x 4, choose, path,
                                       place, near, far
-no path (table full)          6       flags, search x 4, choose
+three steps                   29      flags, search x 4, choose, deep x 17,
+                                      pick, path, fetch, place, near, far
+no path (table full)          24      flags, search x 4, choose, deep x 17,
+                                      pick
 ============================  ======  ===================================
 
 The cycle counts start after the creating operation's U stage. The moved resident gets
-its old row as its alternate row, and so does a moved second-level entry. The first entry
-on the path that fails a walk test is removed instead of moved: an expired entry with its
-expiry event and handle, a flushed entry with a ``flush_removed_o`` pulse and no event.
-A removed resident leaves its slot to the new entry and nothing else moves. A removed
-second-level entry leaves its slot to the resident, whose slot the new entry takes.
+its old row as its alternate row, and so does every moved second-level and third-level
+entry. The first entry on the path that fails a walk test is removed instead of moved: an
+expired entry with its expiry event and handle, a flushed entry with a ``flush_removed_o``
+pulse and no event. A removed resident leaves its slot to the new entry and nothing else
+moves. A removed second-level entry leaves its slot to the resident, whose slot the new
+entry takes. A removed third-level entry leaves its slot to the second-level entry, and
+the resident and the new entry move as in a two-step path.
 
 The bank keeps no state of the scan pass, so it applies the expiry test to every entry it
 moves, whether or not a pass is running. The flush test applies while ``flush_i.active``
 is set.
 
 The near write comes before the far write, so a key is never in two slots, not even for
-one cycle. Between the two writes of a two-step move the second-level entry is held only
-in the bank register, which no other operation can see.
+one cycle. Between the two writes of a two-step or three-step move the second-level entry
+is held only in the bank registers, which no other operation can see. The two rows of the
+far write of a three-step move are written in the same cycle, so the third-level entry
+leaves its old slot as it enters the new one.
 
 Events
 ------
@@ -842,6 +872,7 @@ relocation  2      1      4     committing packets, scan with expiry
 flush       2      1      4     committing packets, flush sessions
 full        1      1      3     packets, inserts
 twostep     4      1      5     committing packets, flush sessions
+threestep   4      1      5     committing packets, flush sessions
 ==========  =====  =====  ====  =====================================================
 
 A sequential reference, updated when an operation writes back, checks that:
@@ -858,8 +889,8 @@ A sequential reference, updated when an operation writes back, checks that:
 * a waiting packet or maintenance operation issues within 16 cycles without an issue.
 
 Covers check that each geometry reaches forwarding from one and two ahead, the replay
-after a relocation, both relocation steps, the no-path case and the removal of a moved
-entry.
+after a relocation, paths of one, two and three steps, the no-path case and the removal of
+a moved entry at each level of a path.
 
 The model leaves out the TCP table (a hit either updates the entry or not), real ticks
 and timeouts (an entry is past its timeout or not, and a tick advance makes every entry

@@ -433,7 +433,7 @@ Bank pipeline model
 ===================
 
 ``make model`` checks the Murphi model of the bank's operation pipeline
-(``dv/ct/murphi/bank_pipeline.m``) with rumur in six geometries. What it checks and leaves
+(``dv/ct/murphi/bank_pipeline.m``) with rumur in seven geometries. What it checks and leaves
 out is given in the specification, Bank engine, Model of the pipeline.
 
 Proofs
@@ -703,7 +703,7 @@ Limits of the testbench
 =======================
 
 * An entry created in the zone of a running flush is decided only where the flush has
-  certainly passed its row (more than 96 + 158 x (row + 1) cycles after the flush's last
+  certainly passed its row (more than 96 + 196 x (row + 1) cycles after the flush's last
   payload word, from the pass bound of the specification) or cannot have reached it (fewer
   than ``row`` cycles after). A creation in between fails the test as undecidable.
 * Event order is checked against windows of issue cycles. An operation's window is that of

@@ -6,7 +6,7 @@ package cza_ct_model_pkg;
   localparam int unsigned M_HASH_BITS = 22;
   localparam int unsigned M_TICK_MARGIN = 8;
   // per row of a flush while packets wait, from the specification's pass bound
-  localparam int unsigned M_FLUSH_ROW_CYCLES = 158;
+  localparam int unsigned M_FLUSH_ROW_CYCLES = 196;
   localparam int unsigned M_FLUSH_START_CYCLES = 96;
 
   typedef logic [M_HASH_BITS-1:0] m_matrix_t[M_KEY_BITS];
@@ -224,6 +224,7 @@ package cza_ct_model_pkg;
     // slots of the last relocation path, before the move
     int path_resident = -1;
     int path_second = -1;
+    int path_third = -1;
 
     // operation context
     m_window_t op;
@@ -270,8 +271,8 @@ package cza_ct_model_pkg;
 
     static string count_names[] = '{"packets", "hits", "created", "full", "invalid", "misses",
                                     "expired", "create_events", "expire_events", "one_step",
-                                    "two_steps", "walk_expired", "walk_flushed", "commands",
-                                    "command_errors", "flush_kept"};
+                                    "two_steps", "three_steps", "walk_expired", "walk_flushed",
+                                    "commands", "command_errors", "flush_kept"};
 
     // time base
 
@@ -571,7 +572,7 @@ package cza_ct_model_pkg;
 
     // an entry created during a flush in a row that the flush has certainly passed is kept; one
     // in a row that it cannot have reached yet is left to it. The flush takes at most one row
-    // per cycle, and with packets waiting at least one in 158 cycles.
+    // per cycle, and with packets waiting at least one in 196 cycles.
     function void flush_front(int index);
       m_slot_t value;
       longint row;
@@ -588,10 +589,12 @@ package cza_ct_model_pkg;
                                  handle_of(index), row));
     endfunction
 
-    // an operation that overlaps a flush may issue before it starts or after it ends
+    // an operation that overlaps a flush may issue before it starts or after it ends. One
+    // accepted after the flush was sent most likely meets it running, so that is tried first
     function bit flush_hit();
       if (op.last < flush_window.first) return 1'b0;
       if (!(-1 inside {touched})) touched.push_back(-1);
+      if (op.first >= flush_window.first) return !choice.exists(-1) || choice[-1] != 2;
       return choice.exists(-1) && choice[-1] == 1;
     endfunction
 
@@ -614,9 +617,11 @@ package cza_ct_model_pkg;
     // placement; returns the new entry's slot index, or -1 for table full
     function int place(int bank, int row0, int row1, m_slot_t value);
       int free0, free1, way, target, resident, other_way, other_row, second, second_target;
+      int second_row, third, third_target;
       int residents[8];
       path_resident = -1;
       path_second = -1;
+      path_third = -1;
       free0 = free_slots(bank, 0, row0);
       free1 = free_slots(bank, 1, row1);
       if (free0 > 0 || free1 > 0) begin
@@ -664,6 +669,39 @@ package cza_ct_model_pkg;
           value.entry.alternate = 9'(r < 4 ? row1 : row0);
           write_slot(resident, value);
           return resident;
+        end
+      end
+
+      // three steps, skipping second-level entries whose alternate row is the resident's bucket
+      for (int r = 0; r < 8; r++) begin
+        resident = residents[r];
+        other_way = 1 - r / 4;
+        other_row = int'(slots[resident].entry.alternate);
+        for (int s = 0; s < 4; s++) begin
+          second = index_of(bank, other_way, other_row, s);
+          if (!present(second)) continue;
+          second_row = int'(slots[second].entry.alternate);
+          if (second_row == (r < 4 ? row0 : row1)) continue;
+          for (int t = 0; t < 4; t++) begin
+            third = index_of(bank, r / 4, second_row, t);
+            if (!present(third)) continue;
+            third_target = lowest_free(bank, other_way, int'(slots[third].entry.alternate));
+            if (third_target < 0) continue;
+            path_resident = resident;
+            path_second = second;
+            path_third = third;
+            if (!walk_removes(resident)) begin
+              if (!walk_removes(second)) begin
+                if (!walk_removes(third)) move_slot(third, third_target, second_row);
+                move_slot(second, third, other_row);
+              end
+              move_slot(resident, second, row_of(resident));
+            end
+            count["three_steps"]++;
+            value.entry.alternate = 9'(r < 4 ? row1 : row0);
+            write_slot(resident, value);
+            return resident;
+          end
         end
       end
       return -1;
@@ -919,6 +957,7 @@ package cza_ct_model_pkg;
     function void run_op();
       out_words.delete();
       out_mask.delete();
+      path_third = -1;
       if (op_kind == 0) run_packet();
       else run_command();
     endfunction
@@ -968,21 +1007,32 @@ package cza_ct_model_pkg;
     function bit apply(const ref logic [31:0] seen[$], output string expected_text);
       int items[$];
       int options, total;
+      int held[int];
+      bit holding;
       logging = 1'b1;
       undo.delete();
       choice.delete();
       touched.delete();
       flush_rows.delete();
       scan_rows.delete();
+      holding = 1'b0;
       save();
       run_op();
       expected_text = words_text(out_words);
+      // a three-step path can give the same result as a shorter one that a flush or scan
+      // further on would allow, so the shorter one is looked for before the three steps are
+      // taken
       if (outcome_matches(seen)) begin
         if (skip_matches == 0) begin
-          logging = 1'b0;
-          return 1'b1;
+          if (path_third < 0) begin
+            logging = 1'b0;
+            return 1'b1;
+          end
+          held = choice;
+          holding = 1'b1;
+        end else begin
+          skip_matches--;
         end
-        skip_matches--;
       end
       for (int round = 0; round < 3; round++) begin
         int values[$][$];
@@ -1019,19 +1069,26 @@ package cza_ct_model_pkg;
           run_op();
           if (outcome_matches(seen)) begin
             if (skip_matches == 0) begin
-              logging = 1'b0;
-              return 1'b1;
+              if (path_third < 0) begin
+                logging = 1'b0;
+                return 1'b1;
+              end
+              if (!holding) begin
+                held = choice;
+                holding = 1'b1;
+              end
+            end else begin
+              skip_matches--;
             end
-            skip_matches--;
           end
         end
         if (touched.size() == items.size()) break;
       end
       restore();
-      choice.delete();
+      choice = held;
       run_op();
       logging = 1'b0;
-      return 1'b0;
+      return holding;
     endfunction
 
     static function string words_text(const ref logic [31:0] words[$]);
