@@ -34,7 +34,8 @@ type
   fwd_t : 0..2;
   kind_t : enum { PKT, SCAN, INS, DEL, FLUSH };
   result_t : enum { HIT, CREATED, MISS, FULL, PRESENT, REMOVED, NOT_FOUND, DONE };
-  reloc_state_t : enum { R_IDLE, R_FLAGS, R_SEARCH, R_CHOOSE, R_PATH, R_PLACE, R_NEAR, R_FAR };
+  reloc_state_t : enum { R_IDLE, R_FLAGS, R_SEARCH, R_CHOOSE, R_DEEP, R_PICK, R_PATH, R_FETCH,
+                         R_PLACE, R_NEAR, R_FAR };
 
   entry_t : record
     valid : boolean;
@@ -80,12 +81,22 @@ type
     alt : row_t;
     slot2 : slot_t;
     alt2 : row_t;
+    third : boolean;
+    slot3 : slot_t;
+    alt3 : row_t;
     found : array [way_t] of array [slot_t] of boolean;
     found_slot : array [way_t] of array [slot_t] of slot_t;
     found_alt : array [way_t] of array [slot_t] of row_t;
+    index2 : slot_t;
+    deep_found : array [way_t] of boolean;
+    deep_slot : array [way_t] of slot_t;
+    deep_slot2 : array [way_t] of slot_t;
+    deep_slot3 : array [way_t] of slot_t;
+    deep_alt3 : array [way_t] of row_t;
     far : pair_t;
     keep1 : boolean;
     keep2 : boolean;
+    keep3 : boolean;
     removed : array [key_t] of boolean;
     removed_ver : array [key_t] of boolean;
   end;
@@ -420,8 +431,8 @@ begin
 end;
 
 procedure reloc_step();
-var found : boolean; e : entry_t; e1 : entry_t; e2 : entry_t; a : row_t; r : row_data_t;
-    i : slot_t; fs : slot_t;
+var found : boolean; e : entry_t; e1 : entry_t; e2 : entry_t; e3 : entry_t; a : row_t;
+    r : row_data_t; i : slot_t; fs : slot_t; v : way_t;
 begin
   switch rl.state
   case R_FLAGS:
@@ -440,6 +451,7 @@ begin
     end;
     if found then
       rl.second := false;
+      rl.third := false;
       rl.state := R_PATH;
     else
       rl.index := 0;
@@ -485,16 +497,87 @@ begin
     end;
     if found then
       rl.second := true;
+      rl.third := false;
+      rl.state := R_PATH;
+    else
+      rl.index := 0;
+      rl.index2 := 0;
+      for way : way_t do rl.deep_found[way] := false; end;
+      rl.state := R_DEEP;
+    end;
+
+  -- second-level entry index2 of resident index of both ways; one whose alternate row is
+  -- the resident's bucket is skipped
+  case R_DEEP:
+    i := rl.index;
+    for way : way_t do
+      e := rl.rows[way][i];
+      e2 := ram[1 - way][hrow(e.key, 1 - way)][rl.index2];
+      if e2.valid & hrow(e2.key, way) != op_row(rl.op, way) then
+        r := ram[way][hrow(e2.key, way)];
+        for s : slot_t do
+          if !rl.deep_found[way] & r[s].valid then
+            if room[1 - way][hrow(r[s].key, 1 - way)] then
+              rl.deep_found[way] := true;
+              rl.deep_slot[way] := i;
+              rl.deep_slot2[way] := rl.index2;
+              rl.deep_slot3[way] := s;
+              rl.deep_alt3[way] := hrow(r[s].key, 1 - way);
+            end;
+          end;
+        end;
+      end;
+    end;
+    if rl.index2 = SLOTS - 1 then
+      rl.index2 := 0;
+      if i = SLOTS - 1 then
+        rl.state := R_PICK;
+      else
+        rl.index := i + 1;
+      end;
+    else
+      rl.index2 := rl.index2 + 1;
+    end;
+
+  case R_PICK:
+    if rl.deep_found[0] | rl.deep_found[1] then
+      if rl.deep_found[0] then v := 0; else v := 1; end;
+      rl.way := v;
+      rl.slot := rl.deep_slot[v];
+      rl.alt := hrow(rl.rows[v][rl.slot].key, 1 - v);
+      rl.slot2 := rl.deep_slot2[v];
+      rl.alt2 := hrow(ram[1 - v][rl.alt][rl.slot2].key, v);
+      rl.slot3 := rl.deep_slot3[v];
+      rl.alt3 := rl.deep_alt3[v];
+      rl.second := true;
+      rl.third := true;
       rl.state := R_PATH;
     else
       reloc_finish(FULL);
     end;
 
   case R_PATH:
-    rl.far[1 - rl.way] := ram[1 - rl.way][rl.alt];
-    if rl.second then
+    if rl.third then
       rl.far[rl.way] := ram[rl.way][rl.alt2];
+      rl.far[1 - rl.way] := ram[1 - rl.way][rl.alt3];
+      rl.state := R_FETCH;
+    else
+      rl.far[1 - rl.way] := ram[1 - rl.way][rl.alt];
+      if rl.second then
+        rl.far[rl.way] := ram[rl.way][rl.alt2];
+      end;
+      rl.state := R_PLACE;
     end;
+
+  -- the third-level row is kept in the unused half of the bucket register
+  case R_FETCH:
+    e3 := rl.far[rl.way][rl.slot3];
+    r := rl.far[1 - rl.way];
+    fs := lowest_free(r);
+    r[fs] := e3;
+    rl.rows[1 - rl.way] := r;
+    rl.far[1 - rl.way] := ram[1 - rl.way][rl.alt];
+    rl.far[rl.way] := ram[rl.way][rl.alt2];
     rl.state := R_PLACE;
 
   case R_PLACE:
@@ -502,6 +585,7 @@ begin
     e1 := rl.rows[rl.way][rl.slot];
     rl.keep1 := !walk_removes(e1);
     rl.keep2 := true;
+    rl.keep3 := true;
     if !rl.keep1 then
       rl.removed[e1.key] := true;
       rl.removed_ver[e1.key] := e1.ver;
@@ -513,12 +597,21 @@ begin
       assert e2.valid & hrow(e2.key, rl.way) = rl.alt2 "second-level entry changed";
       rl.keep2 := !walk_removes(e2);
       rl.far[1 - rl.way][rl.slot2] := e1;
-      if rl.keep2 then
+      if !rl.keep2 then
+        rl.removed[e2.key] := true;
+        rl.removed_ver[e2.key] := e2.ver;
+      elsif !rl.third then
         fs := lowest_free(rl.far[rl.way]);
         rl.far[rl.way][fs] := e2;
       else
-        rl.removed[e2.key] := true;
-        rl.removed_ver[e2.key] := e2.ver;
+        e3 := rl.far[rl.way][rl.slot3];
+        assert e3.valid & hrow(e3.key, 1 - rl.way) = rl.alt3 "third-level entry changed";
+        rl.keep3 := !walk_removes(e3);
+        rl.far[rl.way][rl.slot3] := e2;
+        if !rl.keep3 then
+          rl.removed[e3.key] := true;
+          rl.removed_ver[e3.key] := e3.ver;
+        end;
       end;
     end;
     new_entry(rl.rows[rl.way][rl.slot], rl.op.key, rl.aged);
@@ -537,6 +630,9 @@ begin
 
   case R_FAR:
     write_row(rl.way, rl.alt2, rl.far[rl.way]);
+    if rl.third & rl.keep3 then
+      write_row(1 - rl.way, rl.alt3, rl.rows[1 - rl.way]);
+    end;
     reloc_finish(CREATED);
   end;
 end;
@@ -891,8 +987,10 @@ cover "packet forwarded from the operation ahead" c.valid & c.fwd = 1;
 cover "packet forwarded from two operations ahead" c.valid & c.fwd = 2;
 cover "operation replayed after a relocation" replay & rl.state = R_FLAGS;
 cover "one-step relocation" rl.state = R_PLACE & !rl.second;
-cover "two-step relocation" rl.state = R_FAR;
-cover "relocation finds no path" rl.state = R_CHOOSE & !(exists way : way_t do exists s : slot_t do rl.found[way][s] endexists endexists);
+cover "two-step relocation" rl.state = R_FAR & !rl.third;
+cover "three-step relocation" rl.state = R_FAR & rl.third;
+cover "relocation finds no path" rl.state = R_PICK & !rl.deep_found[0] & !rl.deep_found[1];
 cover "resident removed instead of moved" rl.state = R_NEAR & !rl.keep1;
 cover "second-level entry removed instead of moved" rl.state = R_NEAR & rl.second & rl.keep1 & !rl.keep2;
+cover "third-level entry removed instead of moved" rl.state = R_FAR & rl.third & !rl.keep3;
 cover "relocation during a flush" rl.state = R_PLACE & flush_on;

@@ -22,10 +22,11 @@ done
 
 # name | constants (name=value ...) | covers that this geometry cannot reach
 configs=(
-  "twostep|ROWS=4 SLOTS=1 NK=5 MAP0=672 MAP1=836 FMASK=16 MODES=1 COMMANDS=0 AGING=false VERSIONS=false|no path"
-  "full|ROWS=1 SLOTS=1 NK=3 MAP0=0 MAP1=0 MODES=1 COMMANDS=3 FLUSHES=false VERSIONS=false|one-step|two-step|removed instead|flush"
-  "relocation|ROWS=2 SLOTS=1 NK=4 MAP0=80 MAP1=68 MODES=1 COMMANDS=0 FLUSHES=false VERSIONS=false|two-step|second-level|no path|flush"
-  "flush|ROWS=2 SLOTS=1 NK=4 MAP0=80 MAP1=68 FMASK=4 MODES=1 COMMANDS=0 AGING=false VERSIONS=false|two-step|second-level|no path"
+  "twostep|ROWS=4 SLOTS=1 NK=5 MAP0=672 MAP1=836 FMASK=16 MODES=1 COMMANDS=0 AGING=false VERSIONS=false|no path|three-step|third-level"
+  "threestep|ROWS=4 SLOTS=1 NK=5 MAP0=320 MAP1=580 FMASK=16 MODES=1 COMMANDS=0 AGING=false VERSIONS=false|no path"
+  "full|ROWS=1 SLOTS=1 NK=3 MAP0=0 MAP1=0 MODES=1 COMMANDS=3 FLUSHES=false VERSIONS=false|one-step|two-step|three-step|removed instead|flush"
+  "relocation|ROWS=2 SLOTS=1 NK=4 MAP0=80 MAP1=68 MODES=1 COMMANDS=0 FLUSHES=false VERSIONS=false|two-step|three-step|second-level|third-level|no path|flush"
+  "flush|ROWS=2 SLOTS=1 NK=4 MAP0=80 MAP1=68 FMASK=4 MODES=1 COMMANDS=0 AGING=false VERSIONS=false|two-step|three-step|second-level|third-level|no path"
   "pipeline|ROWS=2 SLOTS=2 NK=2 MAP0=0 MAP1=4 MODES=2 COMMANDS=0 FLUSHES=false VERSIONS=true|replayed|relocation|removed instead|flush"
   "commands|ROWS=2 SLOTS=2 NK=2 MAP0=0 MAP1=4 MODES=2 COMMANDS=4 AGING=false FLUSHES=false VERSIONS=true|replayed|relocation|removed instead|flush"
 )
