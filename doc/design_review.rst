@@ -171,7 +171,10 @@ reviewer who had no part in it, and the architecture carries each fix.
      - The one-step relocation fails 35 of the 850 creations between 85% and 90% load, and
        with aging holding the occupancy a churn at 90% fails 6.9% of creations.
      - medium
-     - Has-room flags per row in flops make the first step free of RAM reads, and a second
-       step reads the eight alternate rows and checks their residents. The target is a
-       steady-state figure: fewer than 0.1% of creations fail with the table held at 90%.
-     - ``make test``: flow-table ``capacity``
+     - A relocation takes one, two or three steps. Has-room flags per row in flops make the
+       first step free of RAM reads. The second step reads the eight alternate rows and
+       checks their residents, and when it finds no path the third step reads the alternate
+       rows of the 32 second-level entries, one pair per cycle. The target is a steady-state
+       figure: fewer than 0.1% of creations fail with the table held at 90%.
+     - ``make test``: flow-table ``capacity``. ``make ct-churn`` holds the shipped table at
+       90% and counts 0 failed creations of 40,000 on each of seeds 1, 2 and 3.
