@@ -41,15 +41,16 @@ cells=$(awk '/ cells of / {print $1}' "$out/inline.log")
 echo "cell expansion ${SECONDS}s, $cells cells"
 
 # the shim stops a build whose testbench configuration differs from the netlist with an
-# elaboration $fatal, which Verilator reports as a warning unless it is made an error
+# elaboration $fatal, which Verilator reports as a warning unless it is made an error. the
+# C++ of this netlist builds at -O0 in smaller files, the settings that were measured
 build_timeout=${BUILD_TIMEOUT:-3600}
 build_jobs=${BUILD_JOBS:-2}
 SECONDS=0
 status=0
 timeout "$build_timeout" verilator --binary --timing --assert -Wno-fatal -Werror-USERFATAL \
   -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique --timescale 1ns/1ps -CFLAGS "${OPT:--O1}" \
-  -j "$build_jobs" --build-jobs "$build_jobs" --output-split "${OUTPUT_SPLIT:-20000}" ${VERILATOR_FLAGS:-} \
+  --x-assign unique --x-initial unique --timescale 1ns/1ps -CFLAGS "${OPT:--O0}" \
+  -j "$build_jobs" --build-jobs "$build_jobs" --output-split "${OUTPUT_SPLIT:-5000}" ${VERILATOR_FLAGS:-} \
   --Mdir "$out" -o sim --top-module cza_ct_tb_top \
   +define+CZA_CT_GATE_BANKS="$CT_GATE_BANKS" +define+CZA_CT_GATE_ROWS="$CT_GATE_ROWS" \
   +define+CZA_CT_GATE_EVENTS="$CT_GATE_EVENTS" +define+CZA_CT_GATE_INFLIGHT="$CT_GATE_INFLIGHT" \
