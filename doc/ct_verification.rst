@@ -699,6 +699,86 @@ M26                                    proved
 M05, M18                               waived as equivalent, see ``waived.txt``
 =====================================  ==========================================================
 
+Netlist checks
+==============
+
+``make ct-gates`` synthesizes a reduced build of the flow table with the Yosys step of the
+OpenROAD flow (``NUM_CORES=2``) and runs two checks on its netlist, ``ct-gate-sim`` and
+``ct-gate-reset``. Both checks run even when the first one fails, and each can also be run
+alone. A check fails when the netlist is missing or older than a file of the design's file
+list.
+
+The wrapper ``dv/ct/gate/cza_ct_gate_top.sv`` builds ``cza_ct_top`` with 2 banks of 64 rows,
+an event FIFO of 16 entries and 64 requests in flight, with every other field at its
+shipped value, and turns every port into a plain vector. A way RAM of 64 rows still maps to
+RAM macros, in the low words of one macro row. The proof build's 4 rows and 4 event FIFO
+entries are below the simulated range, and the RTL testbench fails on them in the
+``established`` test (``quiet_after_reset_a`` at 4 rows, ``no_drop_when_ready_a`` at 4 event
+FIFO entries). Two banks are below the range too, but the RTL testbench passes
+``established`` at the build above.
+
+Simulation of the netlist
+-------------------------
+
+``ct-gate-sim`` reads the function of every cell from the ASAP7 Liberty files and writes
+each cell instance of the netlist as its own statements (``dv/ct/gate/inline_cells.py``).
+The netlist is not flattened in Yosys, which had used 5 GB without finishing on this build,
+and the cells are not given to Verilator as module instances, which it had not finished
+building after 19 minutes. The testbench is built with Verilator around the netlist, with a
+shim named ``cza_ct_top`` that stops the build when the testbench configuration differs from
+the netlist. The bound checkers (slot checks, properties and cover points) are left out,
+because the signals they watch do not survive synthesis. The ``established`` test then runs
+with the plusargs of the RTL run and is checked against the model in the same way. The build
+and the run each stop after one hour (``BUILD_TIMEOUT`` and ``RUN_TIMEOUT``, in seconds).
+
+Reset from an unknown state
+---------------------------
+
+``ct-gate-reset`` simulates the netlist in Icarus Verilog with the ASAP7 cell models, so
+every flop and RAM word starts unknown. Verilator is not used here because it has no unknown
+values. Reset is held for four cycles, the outputs are sampled before every rising edge for
+1,000 cycles after the release, and ``STATE`` is read back to back from the release until
+bit 0 reads zero. The check fails when:
+
+* an output bit is unknown after the release, or a ready or valid is unknown or high in
+  reset,
+* ``result_valid_o``, ``event_valid_o`` or ``b_valid`` is ever high, or ``r_valid`` is high
+  before the address of a read was taken,
+* ``req_ready_o`` was already high when a read was accepted that still shows the walk
+  running, or
+* ``STATE[0]`` has not cleared or ``req_ready_o`` has not risen by the end.
+
+Results
+-------
+
+The figures below were measured with ``make ct-gate-synth``, ``make ct-gate-sim`` and
+``make ct-gate-reset`` on a machine shared with other jobs.
+
+==============================  ==============================================================
+measurement                     result
+==============================  ==============================================================
+synthesis                       604,312 cells (85,295 and 85,272 in the banks), 24
+                                ``fakeram7_256x256`` macros, 1,007 s
+build with cell instances       stopped by the out-of-memory killer after 1,155 s at 6.0 GB
+build with expanded cells       1,410 s (208 s of it compiling the C++), 14.0 GB allocated
+``established`` on netlist      passed in 100 s with the same figures as the RTL run: 768
+                                of 768 flows created at 0.828 results per clock, and 24,000
+                                established results at 0.998 per clock with a latency of at
+                                most 25 cycles
+Icarus build and run            84 s and 229 s for 1,000 cycles
+``ar_ready``                    high 3 cycles after the release
+``STATE[0]``                    set in 16 reads, clear in the read accepted 67 cycles after
+                                the release, with 64 rows walked in bank 0
+``req_ready_o``                 high 68 cycles after the release
+readies and valids              known in every sample and low in reset, and no valid high
+                                other than ``r_valid`` answering the reads
+``result_o``, ``event_o``       every bit unknown in every sample after the release
+==============================  ==============================================================
+
+``ct-gate-sim`` passes and ``ct-gate-reset`` fails. The result and event payloads stay
+unknown while their valids are low, and the check accepts no unknown bit on any output after
+the release.
+
 Limits of the testbench
 =======================
 
