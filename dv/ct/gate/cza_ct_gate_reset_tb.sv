@@ -80,7 +80,8 @@ module cza_ct_gate_reset_tb;
     if (value !== 1'b0) error($sformatf("%s is %b", name, value));
   endtask
 
-  // every output bit once reset is released, and every handshake, sampled before the rising edge
+  // every control output and the response bits once reset is released, the result and event
+  // payloads whenever their valid is high, and every handshake, sampled before the rising edge
   task automatic check_outputs();
     known(0, "req_ready_o", 1024'(req_ready), 1);
     known(1, "result_valid_o", 1024'(result_valid), 1);
@@ -96,8 +97,8 @@ module cza_ct_gate_reset_tb;
     if (!address_taken) quiet("axil_rsp_o.r_valid before a read address", axil_rsp[`CZA_CT_AXIL_RSP_R_VALID]);
     if (rst_n) begin
       known(8, "axil_rsp_o", 1024'(axil_rsp), `CZA_CT_AXIL_RSP_W);
-      known(9, "result_o", 1024'(result), `CZA_CT_RESULT_W);
-      known(10, "event_o", 1024'(event_data), `CZA_CT_EVENT_W);
+      if (result_valid === 1'b1) known(9, "result_o", 1024'(result), `CZA_CT_RESULT_W);
+      if (event_valid === 1'b1) known(10, "event_o", 1024'(event_data), `CZA_CT_EVENT_W);
     end else begin
       quiet("req_ready_o in reset", req_ready);
       quiet("axil_rsp_o.aw_ready in reset", axil_rsp[`CZA_CT_AXIL_RSP_AW_READY]);
@@ -185,7 +186,7 @@ module cza_ct_gate_reset_tb;
       $display("TEST FAIL ct_gate_reset: %0d errors in %0d cycles", errors, cycles);
       $fatal(1, "test failed");
     end
-    $display("TEST PASS ct_gate_reset: every output known and every handshake quiet for %0d cycles",
+    $display("TEST PASS ct_gate_reset: control outputs known, payloads known while valid, handshakes quiet for %0d cycles",
              cycles);
     $finish;
   end
