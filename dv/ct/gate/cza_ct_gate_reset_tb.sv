@@ -186,8 +186,8 @@ module cza_ct_gate_reset_tb;
       $display("TEST FAIL ct_gate_reset: %0d errors in %0d cycles", errors, cycles);
       $fatal(1, "test failed");
     end
-    $display({"TEST PASS ct_gate_reset: control outputs known, payloads known while valid, ",
-              "handshakes quiet for %0d cycles"}, cycles);
+    $display("TEST PASS ct_gate_reset: controls known and quiet, payloads known while valid, %0d cycles",
+             cycles);
     $finish;
   end
 
