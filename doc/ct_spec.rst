@@ -385,30 +385,31 @@ The bound is built from the following worst cases.
 ===================  ======  ==================================================================
 term                 cycles  worst case
 ===================  ======  ==================================================================
-request alone        21      6 to the issue, 13 to the bank result through a two-step
+request alone        40      6 to the issue, 32 to the bank result through a three-step
                              relocation, 2 through the resolve
-each request ahead   13      a packet of the same bank that creates through a two-step
+each request ahead   32      a packet of the same bank that creates through a three-step
                              relocation, counted from its issue to the next issue of the bank
 scan row pair        17      3 held by operations in flight on its row, 4 until a packet on
                              its row can issue, and up to 10 in which its expiry batch leaves
                              ahead of newer creation events, so committing packets wait for
                              event room
-command operation    26      3 held by operations in flight, 10 waiting for event room and 13
-                             for a two-step relocation (insert)
+command operation    45      3 held by operations in flight, 10 waiting for event room and 32
+                             for a three-step relocation (insert)
 ===================  ======  ==================================================================
 
 A request has at most ``inflight - 1`` requests ahead of it. The bound charges each of them
-to the request's own bank at the cost of a two-step relocation, which holds the issue stage
-longer than a row hazard (4 cycles) or a wait for result or event room. Requests of other
-banks run in parallel, and their results leave the resolve one per cycle.
+to the request's own bank at the cost of a three-step relocation, which holds the issue stage
+longer than a search that finds no path, a row hazard (4 cycles) or a wait for result or
+event room. Requests of other banks run in parallel, and their results leave the resolve one
+per cycle.
 
 While packets wait, a bank issues one maintenance operation in every 64 cycles. Two more can
 delay the request: one that issued while the queue was empty and is still in flight when the
 request arrives, and one that the held token lets through at once. With ``M`` the cost of a
-maintenance operation, 17 while no command runs and 26 while one runs, the latency ``L``
-satisfies ``L <= 21 + 13 x (inflight - 1) + M x (2 + L / 64)``. The bound is therefore::
+maintenance operation, 17 while no command runs and 45 while one runs, the latency ``L``
+satisfies ``L <= 40 + 32 x (inflight - 1) + M x (2 + L / 64)``. The bound is therefore::
 
-   L_max = ceil(64 x (21 + 13 x (inflight - 1) + 2 x M) / (64 - M))
+   L_max = ceil(64 x (40 + 32 x (inflight - 1) + 2 x M) / (64 - M))
 
 A command runs from the cycle after the command processor takes it to the cycle in which it
 pushes its response, and a flush is a command. The larger value applies when a command ran
@@ -417,8 +418,8 @@ at any time since no request was last in flight.
 =====================================  ========  ==================  ==================
 build                                  inflight  no command running  a command running
 =====================================  ========  ==================  ==================
-shipped, and every build of the tests  64        1,191               1,503
-proofs (``CT_CFG_PROOF``)              16        341                 452
+shipped, and every build of the tests  64        2,846               7,229
+proofs (``CT_CFG_PROOF``)              16        755                 2,055
 =====================================  ========  ==================  ==================
 
 At the proof size one bank can hold every request ahead. At the shipped size it cannot,

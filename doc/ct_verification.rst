@@ -506,7 +506,7 @@ Properties
      - top
      - bounded, depth 24
    * - ``latency`` (``result_latency_bound``)
-     - every accepted request is taken within 452 cycles, the bound of the specification
+     - every accepted request is taken within 2,055 cycles, the bound of the specification
        at this size with commands running
      - top
      - bounded, depth 100
@@ -547,13 +547,13 @@ CPU seconds are the figure to compare.
 ======================  ======  ========  =====  ===========
 task                    result  engine    depth  CPU seconds
 ======================  ======  ========  =====  ===========
-``latency``             PASS    abc bmc3  100    127
+``latency``             PASS    abc bmc3  100    137
 ``order``               PASS    abc bmc3  24     138
 ``events``              PASS    abc bmc3  26     171
 ``last_write``          PASS    abc bmc3  9      68
 ``occupancy``           PASS    abc bmc3  12     70
 ``one_slot``            PASS    abc bmc3  12     184
-total                                            758
+total                                            768
 ======================  ======  ========  =====  ===========
 
 The ``latency`` figure comes from a later run alone. The depths of the other tasks are the
@@ -573,14 +573,13 @@ the requests in flight ahead of it and its age, and the request leaves the check
 taken after them. This takes results to leave in acceptance order, which ``order`` checks.
 The age saturates one past the bound.
 
-The first request is accepted in step 9, so no request can pass the bound of 452 cycles
-before step 462. Up to that step the solver refutes every step almost at once, and the run
-grows by about 0.25 CPU seconds and 18 MB per step. Depth 100 takes 127 CPU seconds and
-1.8 GB. At that rate 300 CPU seconds would allow several hundred steps, but a run to step
-462 would need about 8 GB, more than the shared machine has free beside the other stages.
-The task therefore cannot fail at this depth. It shows that the harness and the monitor
-build and hold, and the bound itself is checked only by the assertion in simulation (see
-Assertions in simulation).
+The first request is accepted in step 9, so no request can pass the bound of 2,055 cycles
+before step 2,065. Up to that step the solver refutes every step almost at once, and the run
+grows by about 0.2 CPU seconds and 19 MB per step. Depth 100 takes 137 CPU seconds and
+1.9 GB. A run to step 2,065 would need about 39 GB, more than the machine has, so the depth
+stays at 100 and does not reach the bound. The task therefore cannot fail at this depth. It
+shows that the harness and the monitor build and hold, and the bound itself is checked only
+by the assertion in simulation (see Assertions in simulation).
 
 The solver slows sharply at the first step in which the check can fail. With the bound
 lowered to 11 cycles, ``abc bmc3`` found the failure in step 21, the first step in which a

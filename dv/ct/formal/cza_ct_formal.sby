@@ -15,8 +15,8 @@ multiclock off
 # bounded and not decided: the largest depths that fit the CI budget, see the verification
 # document, Proofs
 order: depth 24
-# no request can pass the latency bound of 452 before step 462, and a run that deep needs
-# about 8 GB at 18 MB a step, so the latency depth is held far below it
+# no request can pass the latency bound of 2,055 before step 2,065, and a run that deep needs
+# about 39 GB at 19 MB a step, so the latency depth is held far below it
 latency: depth 100
 events: depth 26
 one_slot: depth 12

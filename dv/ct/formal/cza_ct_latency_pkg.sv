@@ -4,14 +4,15 @@ package cza_ct_latency_pkg;
 
   // worst-case cycles of the result latency bound
   localparam int unsigned LATENCY_TO_ISSUE = 6;
-  localparam int unsigned LATENCY_RELOCATION = 10;
+  localparam int unsigned LATENCY_RELOCATION = 29;
   localparam int unsigned LATENCY_RESOLVE = 2;
   localparam int unsigned LATENCY_HOLD = 3;
   localparam int unsigned LATENCY_ROW_HAZARD = 4;
   localparam int unsigned LATENCY_EVENT_ROOM = 10;
   localparam int unsigned LATENCY_EXTRA_SLOTS = 2;
 
-  // a creating packet issues, passes C and U, and relocates before the next issue
+  // a creating packet issues, passes C and U, and relocates in three steps before the next
+  // issue
   localparam int unsigned LATENCY_PER_REQUEST = 3 + LATENCY_RELOCATION;
   localparam int unsigned LATENCY_ALONE = LATENCY_TO_ISSUE + LATENCY_PER_REQUEST
                                           + LATENCY_RESOLVE;
