@@ -963,10 +963,11 @@ falls after the handshake of row ``rows - 1``. The row is held until it is taken
 advance during the initialisation walk starts no pass, because the table is still empty.
 ``pass_active_o`` is high while any bank has rows left in its pass.
 
-A bank takes at least one scan row pair in every 128 cycles, even while packets and
-commands compete for its maintenance slot, so a pass ends within ``128 x rows + 64`` cycles
-of its start. This is less than the minimum ``TICK_PERIOD``, so every pass ends before the next
-advance. An assertion checks that no bank has a pass running in an advance cycle.
+A bank takes at least one scan row pair in every 196 cycles, even while packets and
+commands compete for its maintenance slot (see Bank engine, Pass bound), so a pass ends
+within ``196 x rows + 64`` cycles of its start. This is less than the minimum
+``TICK_PERIOD``, so every pass ends before the next advance. An assertion checks that no
+bank has a pass running in an advance cycle.
 
 Event path
 ----------

@@ -69,7 +69,7 @@ exactly the outcomes of the orders allowed and no other:
 
 * A packet and the aging scan. An entry last seen in tick ``t`` with timeout ``T`` may
   already be gone for an operation that issued after the start of tick ``t + T + 1``, and
-  must be gone after the scan pass of that tick (``128 x rows + 64`` cycles). In between,
+  must be gone after the scan pass of that tick (``196 x rows + 64`` cycles). In between,
   the model tries the entry present and removed, and a moved entry also expired on the
   move, and keeps the variant that gives the outcome seen.
 * A packet and a key command on one key. Results of the key taken after the command's last

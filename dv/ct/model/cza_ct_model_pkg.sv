@@ -8,6 +8,8 @@ package cza_ct_model_pkg;
   // per row of a flush while packets wait, from the specification's pass bound
   localparam int unsigned M_FLUSH_ROW_CYCLES = 196;
   localparam int unsigned M_FLUSH_START_CYCLES = 96;
+  // per row pair of a scan pass while packets wait, from the same bound
+  localparam int unsigned M_SCAN_ROW_CYCLES = 196;
 
   typedef logic [M_HASH_BITS-1:0] m_matrix_t[M_KEY_BITS];
 
@@ -238,7 +240,7 @@ package cza_ct_model_pkg;
     function new(int bank_count, int row_count);
       banks = bank_count;
       rows = row_count;
-      scan_pass_cycles = 128 * rows + 64;
+      scan_pass_cycles = M_SCAN_ROW_CYCLES * rows + 64;
       reset(0);
     endfunction
 
