@@ -655,10 +655,14 @@ every operation sees the effects of the operations issued before it.
 ==========================  ==============================================================
 file                        contents
 ==========================  ==============================================================
-``cza_ct_bank.sv``          stage registers, way RAMs and their port multiplexers,
-                            initialisation walk, occupancy, result and response outputs
+``cza_ct_bank.sv``          connection of the pieces below
 ``cza_ct_bank_issue.sv``    operation choice, row hazards, forwarding, result and event
                             room
+``cza_ct_bank_read.sv``     way RAMs and their port multiplexers, key compare, update
+                            stage rows, initialisation walk
+``cza_ct_bank_forward.sv``  row forwarding of one way from the operation one or two ahead
+``cza_ct_bank_stages.sv``   C, U and W stage registers and the replay after a relocation
+``cza_ct_bank_retire.sv``   result, response and counter outputs, occupancy
 ``cza_ct_bank_update.sv``   update stage: TCP update, creation, deletion, scan expiry,
                             commands
 ``cza_ct_relocate.sv``      relocation search and moves
