@@ -73,7 +73,7 @@ endif
 # pieces of the command processor and the update engine, each at shipped parameters. the die
 # edge holds about ten pin slots per micron, so the pin-heavy ones get a core sized for their
 # ports (cleanup 7,211 port bits on 8,209 cells, bank channel 7,590 on 14,711, CAM lookup 1,484
-# on 4,742, command decode 1,472 on 140 um2 of cells)
+# on 4,742, command decode 1,472, whose pins did not fit at 7 percent)
 ifeq ($(DESIGN_NAME),cza_cleanup)
 export CORE_UTILIZATION = 1.5
 endif
