@@ -45,6 +45,9 @@ module cza_ct_bank_retire #(
 
   logic [REMOVED_W-1:0] removed_count;
   logic [OCCUPANCY_W-1:0] occupancy;
+  logic [OCCUPANCY_W-1:0] occupancy_base;
+  logic [OCCUPANCY_W-1:0] occupancy_next;
+  logic relocate_added;
 
   // results, responses and counters leave from registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -110,16 +113,27 @@ module cza_ct_bank_retire #(
         removed_count = removed_count + REMOVED_W'(w_removed_i[r]);
       end
     end
-    removed_count = removed_count + REMOVED_W'(relocate_removed_i);
+    occupancy_base = occupancy + OCCUPANCY_W'(w_valid_i && w_created_i)
+                     - OCCUPANCY_W'(removed_count);
+  end
+
+  // the relocation's outcome comes from the ram data late in the cycle, so it only selects
+  // among sums formed without it
+  assign relocate_added = relocate_done_i && relocate_created_i;
+
+  always_comb begin
+    unique case ({relocate_added, relocate_removed_i})
+      2'b10: occupancy_next = occupancy_base + 1'b1;
+      2'b01: occupancy_next = occupancy_base - 1'b1;
+      default: occupancy_next = occupancy_base;
+    endcase
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       occupancy <= '0;
     end else begin
-      occupancy <= occupancy + OCCUPANCY_W'(w_valid_i && w_created_i)
-                   + OCCUPANCY_W'(relocate_done_i && relocate_created_i)
-                   - OCCUPANCY_W'(removed_count);
+      occupancy <= occupancy_next;
     end
   end
 
