@@ -37,11 +37,11 @@ set paths [list \
   relocate_to_ram [list -through [nets update_relocate] -through [nets issue] -to $ram_controls] \
   relocate_to_pop [list -through [nets update_relocate] -to [get_ports packet_pop_o]] \
   issue_any_to_ram [list -through [nets issue] -to $ram_controls] \
-  issue_to_ram [list -from [cells {c_op* u_op* w_op*}] -through [nets issue] -to $ram_controls] \
-  issue_to_pop [list -from [cells {c_op* u_op* w_op*}] -to [get_ports packet_pop_o]] \
+  issue_to_ram [list -from [cells {u_stages/c_op* u_stages/u_op* u_stages/w_op*}] -through [nets issue] -to $ram_controls] \
+  issue_to_pop [list -from [cells {u_stages/c_op* u_stages/u_op* u_stages/w_op*}] -to [get_ports packet_pop_o]] \
   update_write [list -through [nets {source_rows*}] -through [nets {update_write*}]] \
   update_rows [list -through [nets {source_rows*}] -through [nets {update_rows*}]] \
-  compare [list -from $macros -to [cells {u_location*}]] \
+  compare [list -from $macros -to [cells {u_read/u_location*}]] \
   aging [list -through [nets {update_expired*}]] \
 ]
 
