@@ -447,10 +447,13 @@ yosys and the solvers) and the total CPU, and it exits non-zero unless every tas
 Only a PASS in a task's status file counts. A task that is stopped or crashes is UNDECIDED,
 TIMEOUT or ERROR. ``CT_FORMAL_TASKS`` selects tasks, and the default list is the one CI runs.
 
-Every task is a bounded model check from reset with ``abc bmc3``. It shows that no trace of
-the given number of cycles breaks an assertion, and nothing about longer traces. ``abc pdr``
-on the top harness with the ``order`` checks was stopped after nine minutes without a
-result, and k-induction was not tried, because the harnesses hold no helper invariants.
+The latency tasks are proofs by k-induction with ``smtbmc yices`` (mode prove). Each holds
+for traces of any length, and each harness asserts the invariants its induction step needs
+next to the property. Every other task is a bounded model check from reset with
+``abc bmc3``. It shows that no trace of the given number of cycles breaks an assertion, and
+nothing about longer traces. ``abc pdr`` on the top harness with the ``order`` checks was
+stopped after nine minutes without a result, and k-induction was not tried for those tasks,
+because their harnesses hold no helper invariants.
 
 Harnesses
 ---------
@@ -467,11 +470,8 @@ beyond any depth that fits the budget:
   no scan pass runs and that follows a cycle without an advance. The shortest real tick
   period at this size is 1,024 cycles.
 
-The ``order`` and ``latency`` tasks also cut both hashes and the outputs of the way RAMs.
-The ``order`` checks hold for any rows and any table contents, and free contents only add
-traces, so a latency bound that holds with them holds for the real RAMs. The RAMs and the
-hash matrix then drop out of both models. The ``latency`` task also holds ``result_ready_i``
-high in every cycle.
+The ``order`` task also cuts both hashes and the outputs of the way RAMs. Its checks hold
+for any rows and any table contents, so the RAMs and the hash matrix drop out of the model.
 
 ``cza_ct_bank_formal_harness`` places one bank (``BANK_INDEX`` 1) with every input free,
 under these rules of its neighbours: every row is below ``rows``, reads and flush row pairs
@@ -487,6 +487,39 @@ linearly independent, and a free matrix then gives every key the rows it had.
 The bank harness keeps, from the write ports of the way RAMs, the valid slots and the slots
 that hold the watched key, and the last entry written for the watched key with its way, row
 and slot.
+
+``cza_ct_bank_latency_harness`` places one bank with its own maintenance slot, fed by the
+emptiness of the bank's queue as in the dispatcher. The queue head stays until the bank pops
+it, which ``latency_dispatch`` proves for its sequence number and bank (they share the FIFO
+entry with the rest of the packet). No packet is offered during the initialisation walk,
+every row is below ``rows`` and the opcode is one of the six maintenance operations. Scan
+requests, commands, event room, the flush, the tick and the timeouts are free in every
+cycle, which covers every order in which the aging unit and the command processor can offer
+them. Keys keep their protocol and two address bits, which still gives equal and different
+keys, and the rows of a packet are free.
+
+The way RAM outputs, the rows in U, the forwarded rows, the rows of a relocation, the
+expiry batch rows, the has-room flags and the entry of a creation are cut to free values.
+The bank's timing depends on table contents only through choices that free values also
+make (a hit, room in a row, a relocation path, the expiries of a scan row pair), so free
+contents only add traces and a bound on a wait holds for every table content.
+
+A free input marks the cycle from which the queue head is the oldest request in flight. It
+can be raised only when no packet is ahead of the head in the bank (in C, U or W, in a
+relocation, or among the results of the last two cycles). This holds for the oldest request,
+because every packet ahead of it in its bank is older. From that cycle the result room is
+the whole result FIFO, because no older result of the bank waits in the resolve. Before it
+the result room is a free value up to the FIFO size.
+
+``cza_ct_dispatch_latency_harness`` places the dispatcher with both maintenance slots.
+Hashed requests are free, with a bank below ``banks`` and no more in the buffer than the
+intake's six credits allow. A bank pops only a valid head, and a maintenance issue comes
+only while its slot allows it. Every head is popped within 216 cycles, which only keeps the
+counters finite, because the property compares two waits rather than bounding either.
+
+``cza_ct_resolve_latency_harness`` places the resolve with ``result_ready_i`` high. Bank
+results are free and are pushed only into room, and the sequence FIFO is pushed only while
+fewer than ``inflight`` requests are owed a result.
 
 Properties
 ----------
@@ -505,11 +538,24 @@ Properties
        and no more than ``inflight`` requests are in flight
      - top
      - bounded, depth 24
-   * - ``latency`` (``result_latency_bound``)
-     - every accepted request is taken within 2,055 cycles, the bound of the specification
-       at this size with commands running
-     - top
-     - bounded, depth 100
+   * - ``latency`` (``bank_head_wait``)
+     - once the head of a bank queue is the oldest request in flight, it issues within 216
+       cycles. While it waits, the issue stage idles at most 31 cycles in a row, and at most
+       4 unless a relocation holds it, and a relocation is busy for at most 29 cycles
+     - bank latency
+     - k-induction, k=14
+   * - ``latency_dispatch`` (``dispatcher_head_wait``)
+     - the buffer head has waited fewer cycles than the head of its bank queue whenever that
+       queue is full, a queue head stays until it is popped, and two maintenance issues that
+       find a packet waiting are at least 64 cycles apart
+     - dispatcher
+     - k-induction, k=3
+   * - ``latency_resolve`` (``resolve_drain_when_ready``)
+     - with the result port ready, the head of the sequence FIFO is loaded in the cycle in
+       which its bank's FIFO holds a result, the output is taken in every cycle in which it is
+       valid, and neither the result FIFOs nor the sequence FIFO overflows
+     - resolve
+     - k-induction, k=2
    * - ``one_slot`` (``key_in_one_slot``)
      - the watched key is in at most one valid slot of the bank in every cycle, relocations
        included
@@ -535,6 +581,11 @@ Properties
        relocation, table full, a relocation with the watched key present
      - bank
      - cover, depth 10, not in the default list
+   * - ``latency_cover`` (``bank_gap_reached``)
+     - the issue stage idles 31 cycles in a row while the oldest request waits at its queue
+       head
+     - bank latency
+     - cover, depth 40, not in the default list
    * - ``top_cover`` (``top_paths_reached``)
      - an accepted request, a result at the port, a bank event and an event at the port
      - top
@@ -544,50 +595,98 @@ The figures below are from one run of the default list, one task at a time, on t
 eight-core machine with a layout run beside it, so the wall seconds are inflated and the
 CPU seconds are the figure to compare.
 
-======================  ======  ========  =====  ===========
-task                    result  engine    depth  CPU seconds
-======================  ======  ========  =====  ===========
-``latency``             PASS    abc bmc3  100    137
-``order``               PASS    abc bmc3  24     138
-``events``              PASS    abc bmc3  26     171
-``last_write``          PASS    abc bmc3  9      68
-``occupancy``           PASS    abc bmc3  12     70
-``one_slot``            PASS    abc bmc3  12     184
-total                                            768
-======================  ======  ========  =====  ===========
+======================  ======  ============  =======  ===========
+task                    result  engine        depth    CPU seconds
+======================  ======  ============  =======  ===========
+``order``               PASS    abc bmc3      24       138
+``events``              PASS    abc bmc3      26       171
+``last_write``          PASS    abc bmc3      9        68
+``occupancy``           PASS    abc bmc3      12       70
+``one_slot``            PASS    abc bmc3      12       184
+``latency``             PASS    smtbmc yices  k=14     45
+``latency_dispatch``    PASS    smtbmc yices  k=3      2
+``latency_resolve``     PASS    smtbmc yices  k=2      1
+total                                                  679
+======================  ======  ============  =======  ===========
 
-The ``latency`` figure comes from a later run alone. The depths of the other tasks are the
-largest that kept the list near 800 CPU seconds before ``latency`` was added. One cycle more
-roughly
-doubles or triples a task's solver time, and ``last_write`` at depth 10 ran for more than
-four minutes in its last cycle alone. A planted fault on a copy of the bank, in which a
-packet that forwards from one ahead takes the rows of two ahead, fails ``last_write`` in
-cycle 8.
+The three latency figures come from a later run of those tasks alone, one at a time, at
+48 CPU seconds together and 252 MB at most. ``latency_cover`` took 83 CPU seconds and
+557 MB. A run of the whole default list, two tasks at a time on the loaded machine, passed
+every task in 1,494 CPU seconds, with the bounded tasks at two to three times the figures
+above and no process above 3.6 GB. The depths of the bounded tasks are the largest that kept
+the list near 800 CPU seconds. One cycle more roughly doubles or triples a task's solver
+time, and ``last_write`` at depth 10 ran for more than four minutes in its last cycle alone.
+A planted fault on a copy of the bank, in which a packet that forwards from one ahead takes
+the rows of two ahead, fails ``last_write`` in cycle 8.
 
 ``bank_cover`` fails at depth 10, because its relocation covers cannot be reached there
 (next section).
 
-The ``latency`` task follows one request, as the lookup engine's latency task does. A free
-input picks any request at its acceptance, so every request is covered. The harness counts
-the requests in flight ahead of it and its age, and the request leaves the check when it is
-taken after them. This takes results to leave in acceptance order, which ``order`` checks.
-The age saturates one past the bound.
+Result latency
+--------------
 
-The first request is accepted in step 9, so no request can pass the bound of 2,055 cycles
-before step 2,065. Up to that step the solver refutes every step almost at once, and the run
-grows by about 0.2 CPU seconds and 19 MB per step. Depth 100 takes 137 CPU seconds and
-1.9 GB. A run to step 2,065 would need about 39 GB, more than the machine has, so the depth
-stays at 100 and does not reach the bound. The task therefore cannot fail at this depth. It
-shows that the harness and the monitor build and hold, and the bound itself is checked only
-by the assertion in simulation (see Assertions in simulation).
+The ``latency`` task counts, from the cycle in which the queue head becomes the oldest
+request in flight, the cycles of its wait and the cycles since the bank last issued an
+operation (a gap). It also keeps whether a relocation held the issue stage in the current
+gap, the relocations started and the maintenance operations issued in the wait, and the
+cycles since the last maintenance issue that found a packet waiting. The induction rests on
+these invariants:
 
-The solver slows sharply at the first step in which the check can fail. With the bound
-lowered to 11 cycles, ``abc bmc3`` found the failure in step 21, the first step in which a
-request can be 12 cycles old, after 349 seconds of SAT search. sby then failed to convert the
-trace (an assertion in its witness reader), so the run ended as ERROR, which the summary
-does not count as a pass. With the bound lowered to 40 cycles at depth 70, the solver
-refuted step 50 after 327 seconds, so a request accepted in step 9 is taken within 40
-cycles in every trace, and the run was stopped by its 30-minute limit in step 51.
+* The cycle count of a running relocation equals the cycle at which its current step is
+  reached on its path (direct, two-step or three-step), so it is busy for at most 29 cycles.
+* One, two and three cycles into a gap C, U and W are empty, and a relocation leaves U and W
+  empty.
+* The event queue holds at most 8 events less two for every operation in flight that may
+  create, less what a running relocation has still to push.
+* Every relocation in the wait belongs to a different operation, one that was in C or U when
+  the wait began or a maintenance operation issued in it.
+* A gap that a relocation held costs at most 32 cycles with the issue that ends it, and any
+  other gap at most 5.
+* Maintenance issues in the wait are at least 64 cycles apart, because the slot returns its
+  token 64 cycles after an issue that found a packet waiting.
+
+With ``m`` maintenance operations in the wait, the last three give a wait of at most
+``37 m + 68`` cycles and of at least ``64 (m - 1)``. Therefore ``m`` is at most 4 and the
+wait at most 216 cycles. The 216 is what the invariants give, and the reachable maximum was
+not searched. The cover reaches the longest gap, 31 cycles, in step 37: a command that
+issues on the slot's token as the head becomes the oldest and relocates in three steps.
+``abc pdr`` on an earlier form of the harness, with a wait bound of 200 and no invariants,
+was stopped after 17 minutes without a result.
+
+The proved figures compose into a bound as follows. Results leave in acceptance order, so a
+request is taken only after every request accepted before it, and each of those is in turn
+the oldest request in flight. A request that becomes the oldest is taken within 287 cycles:
+
+===========================  ======  ========================================================
+step                         cycles  source
+===========================  ======  ========================================================
+front path to the queue      6       four register stages, the buffer and the queue, argued:
+head                                 no older request is left in the buffer or the queues
+wait at the queue head       216     ``latency``
+issue to the bank result     63      argued from the stages and the 29-cycle relocation: a
+                                     replay behind a relocation of the operation ahead (31
+                                     cycles), then its own three-step relocation (32)
+resolve to the port          2       ``latency_resolve``
+===========================  ======  ========================================================
+
+A request has at most ``inflight - 1`` requests ahead of it, so it is taken within
+``inflight x 287`` cycles, 4,592 at the proof size, with or without commands. This bound
+needs only the proved lemmas, the two argued rows of the table and the acceptance order of
+the results, which ``order`` checks to depth 24 and the simulation assertions check in every
+test. It is looser than the specification's 755 and 2,055 cycles. Those also rest on two
+steps of the specification's own argument, that requests of other banks run in parallel and
+that a request meets only its own bank's maintenance, and neither is proved here. The
+proved lemmas confirm the specification's per-request figure (32 cycles from an issue to the
+next behind a three-step relocation) and the 64-cycle spacing of maintenance issues. Within
+the wait of the oldest request they charge a maintenance operation 5 cycles, or 37 when it
+relocates, which is below the specification's 17 and 45. The specification's bound is
+checked by ``latency_bound_a`` in every simulation (see Assertions in simulation).
+
+Two planted faults on copies of the bank, run with the ``latency`` task, show that it can
+fail. With the issue stage held one cycle after every relocation, the base case fails in
+step 12. With the maintenance slot's token ignored, so that maintenance always goes first,
+the base case fails in step 8. With the first of these faults, the 31-cycle gap check alone
+fails in step 38 of a bounded run to depth 40.
 
 Reach of the bounds
 -------------------
@@ -605,7 +704,6 @@ The bounded tasks therefore leave these out, and the assertions in simulation co
 * relocations of every kind, for ``one_slot``, ``last_write`` and ``occupancy``,
 * forwarding from two ahead, for ``last_write`` (depth 9),
 * more than a few results at the port, for ``order``,
-* every age above 90 cycles, for ``latency``, which leaves out the whole bound,
 * a bank buffer filled by a long run of creations, for ``events``, which the event FIFO at
   this size drains at four events in five cycles.
 

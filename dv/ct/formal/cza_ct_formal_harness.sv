@@ -1,10 +1,7 @@
 module cza_ct_formal_harness
   import cza_ct_pkg::*;
-  import cza_ct_latency_pkg::*;
 #(
-  parameter cza_ct_cfg_t CFG = CT_CFG_PROOF,
-  // commands are free here, so the bound with commands applies
-  parameter int unsigned LATENCY_BOUND = ct_latency_bound(CFG.inflight, 1'b1)
+  parameter cza_ct_cfg_t CFG = CT_CFG_PROOF
 ) (
   input  logic             clk_i,
   input  logic             rst_ni,
@@ -12,14 +9,12 @@ module cza_ct_formal_harness
   input  cza_ct_req_t      req_i,
   input  logic             result_ready_i,
   input  logic             event_ready_i,
-  input  cza_ct_axil_req_t axil_req_i,
-  input  logic             watch_i
+  input  cza_ct_axil_req_t axil_req_i
 );
 
   localparam int unsigned BANKS = CFG.banks;
   localparam int unsigned COUNT_W = 8;
   localparam int unsigned SEQS = 2 ** SEQ_W;
-  localparam int unsigned AGE_W = $clog2(LATENCY_BOUND + 2);
 
   logic req_ready;
   logic result_valid;
@@ -88,12 +83,6 @@ module cza_ct_formal_harness
   end
 `endif
 
-`ifdef CZA_CT_FORMAL_RESULT_READY
-  always_comb begin
-    assume (result_ready_i);
-  end
-`endif
-
   // parsed commands are a free input, held until the processor takes them
   logic command_valid_q;
   logic command_ready_q;
@@ -146,36 +135,6 @@ module cza_ct_formal_harness
     end else begin
       accepted_q <= accepted_q + COUNT_W'(accept);
       taken_q <= taken_q + COUNT_W'(taken);
-    end
-  end
-
-  // Any request can be picked at its acceptance, which covers every request. It leaves when the
-  // requests counted ahead of it have been taken and it is taken itself. The age saturates one
-  // past the bound.
-  logic watching_q;
-  logic [COUNT_W-1:0] ahead_q;
-  logic [AGE_W-1:0] age_q;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      watching_q <= 1'b0;
-      ahead_q <= '0;
-      age_q <= '0;
-    end else if (watching_q) begin
-      if (taken) begin
-        if (ahead_q == '0) begin
-          watching_q <= 1'b0;
-        end else begin
-          ahead_q <= ahead_q - 1'b1;
-        end
-      end
-      if (age_q <= AGE_W'(LATENCY_BOUND)) begin
-        age_q <= age_q + 1'b1;
-      end
-    end else if (accept && watch_i) begin
-      watching_q <= 1'b1;
-      ahead_q <= in_flight - COUNT_W'(taken);
-      age_q <= AGE_W'(1);
     end
   end
 
@@ -241,12 +200,6 @@ module cza_ct_formal_harness
       cover (result_valid);
       cover (dut.bank_event_valid != '0);
       cover (event_valid);
-`endif
-
-`ifdef CZA_CT_PROVE_LATENCY
-      if (watching_q) begin
-        assert (age_q <= AGE_W'(LATENCY_BOUND));
-      end
 `endif
 
 `ifdef CZA_CT_PROVE_EVENTS

@@ -5,7 +5,7 @@ root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../../.." && pwd)
 out=$root/build/ct-formal
 limit=${CT_FORMAL_TIMEOUT:-1800}
 # longest first; the cover tasks are not in the default list, which is what CI runs
-tasks=${CT_FORMAL_TASKS:-latency order events last_write occupancy one_slot}
+tasks=${CT_FORMAL_TASKS:-latency order events last_write occupancy one_slot latency_dispatch latency_resolve}
 jobs=${CT_FORMAL_JOBS:-2}
 export TMPDIR=/tmp
 
@@ -16,14 +16,19 @@ cd "$root"
 {
   grep -v '^\s*$' rtl/ct/cza_ct.f
   echo dv/formal/cza_formal_reset.sv
-  echo dv/ct/formal/cza_ct_latency_pkg.sv
   echo dv/ct/formal/cza_ct_formal_harness.sv
   echo dv/ct/formal/cza_ct_bank_formal_harness.sv
+  echo dv/ct/formal/cza_ct_bank_latency_harness.sv
+  echo dv/ct/formal/cza_ct_dispatch_latency_harness.sv
+  echo dv/ct/formal/cza_ct_resolve_latency_harness.sv
 } | sed "s|^|$root/|" >"$out/files.f"
 
 declare -A title=(
   [order]="one_result_in_order"
-  [latency]="result_latency_bound"
+  [latency]="bank_head_wait"
+  [latency_dispatch]="dispatcher_head_wait"
+  [latency_resolve]="resolve_drain_when_ready"
+  [latency_cover]="bank_gap_reached"
   [one_slot]="key_in_one_slot"
   [last_write]="no_lost_update"
   [occupancy]="occupancy_and_relocation"
