@@ -161,7 +161,7 @@ test                     stimulus and checks
 ``mass_expiry``          70 % of the table expires in one tick with the event port ready: no
                          expiry event lost
 ``tick_changes``         ``TICK_PERIOD`` below its minimum refused, period and timeout changed
-                         while entries age
+                         while entries age, at random points of three ticks after their passes
 ``enable_disable``       ``CONTROL[0]`` cleared and set with requests queued and in flight
 ``invalid_tcp``          random flags on TCP connections with loose pickup off and on
 ``backpressure``         random request gaps, result and event ports ready 5 % to 60 % of cycles
@@ -169,10 +169,12 @@ test                     stimulus and checks
 ``commands``             every command and status: insert with valid and invalid states, EXISTS,
                          NOT_FOUND, set mark seen by packets, delete, lookup, read of full, empty
                          and out-of-range handles, zone and table flush
-``command_errors``       unknown opcodes, wrong lengths, abort by an early header, stray payload,
-                         command FIFO overflow with the response FIFO full
-``reset_traffic``        reset during traffic, during a command's payload, during a flush and
-                         during creations at 90 % occupancy; registers, FIFOs and table cleared
+``command_errors``       unknown opcodes, wrong lengths, abort by an early header and stray payload
+                         (three times each after random pauses), command FIFO overflow with the
+                         response FIFO full
+``reset_traffic``        reset during traffic, then three times each during a command's payload,
+                         during a flush and during creations at 90 % occupancy, at random points;
+                         registers, FIFOs and table cleared
 ``first_cycle``          every port driven in the first cycle after reset: registers answer during
                          the walk, the request waits for its end
 ``matrix``               matrix writes refused with entries present, with requests in flight and
@@ -209,8 +211,8 @@ The aging tests run in the 64-row build, where the minimum tick period is 16,384
 and ``aging`` and ``line_rate_aging`` run again in the shipped build at its minimum of
 65,536 cycles. The main tests run again in the two range builds. The suite takes about 11
 CPU minutes, builds included. The lines of ``event_order``, ``read_race``, ``flush_create``,
-``second_level_expiry`` and of the aging tests in the shipped build carry their own cycle
-watchdog (``+WATCHDOG``) of about three times their length.
+``second_level_expiry``, ``three_step_walks`` and of the aging tests in the shipped build carry
+their own cycle watchdog (``+WATCHDOG``) of about three times their length.
 
 ``make ct-churn`` runs the list ``dv/ct/tests/churn.txt`` outside CI. It runs ``capacity``
 in the shipped build with 40,000 delete and create steps at 90 % occupancy (``+CHURN``) on
@@ -237,6 +239,12 @@ the specification describes (the TCP unit, the update stage, the relocation, the
 stage and the event buffers of each bank), so they do not depend on how the bank's
 pipeline is built. Each label ends in ``_c``, and counts are summed over banks and builds.
 
+The relocation points tell the paths apart by the relocation's RAM ports. A path of two steps
+reads both ways in 5 cycles and a search for three steps in 20 or more. The near write ends a
+relocation whose resident or second-level entry was removed. Every other path ends with a far
+write, which covers one way when the third-level entry was removed and both ways when it was
+moved.
+
 =====================================  ==========================================================
 cover point                            reached when
 =====================================  ==========================================================
@@ -255,10 +263,15 @@ cover point                            reached when
 ``expiry_batch_behind_queue``          an expiry batch is loaded behind a creation event in the
                                        bank's event queue
 ``relocation_one_step``,               a relocation moves a resident to its alternate row, or
-``relocation_two_steps``               a second-level entry and then a resident
+``relocation_two_steps``               on a path of two steps a second-level entry and then a
+                                       resident
+``relocation_three_steps``             a relocation creates the new entry on a three-step path
 ``relocation_expires_resident``,       a relocation removes the resident instead of moving it,
 ``relocation_flushes_resident``        because it is past its timeout or matches the flush
 ``relocation_removes_second``          a relocation removes the second-level entry instead
+``relocation_expires_third``,          a three-step relocation removes the third-level entry
+``relocation_flushes_third``           instead of moving it, because it is past its timeout or
+                                       matches the flush
 ``relocation_no_path``                 a relocation finds no path (table full)
 ``forward_from_write_back``            a packet takes its rows from the W register
 ``forward_from_last_write``            a packet takes its rows from the row pair written last
@@ -304,6 +317,28 @@ expires its resident. ``relocation_expiry`` aims at the last one by relocating i
 that the scan reaches last, while a flow of the same bank keeps the scan to its guaranteed
 slots. The order of a packet and a command in the free-order window has no cover
 point, and the figures of ``packet_insert`` and ``packet_delete`` show both orders.
+
+Two more tests reach the three-step relocation in the 64-row build. ``three_step_creation``
+fills the table three times with random keys (a quarter of them TCP) at random request and
+result rates. From 85 % on, each new key is followed by a packet of an earlier one, and the
+fill ends when 32 of its creations have failed. The table is flushed after each fill. The
+test prints how many creations the model placed on a three-step path and fails without one.
+
+``three_step_walks`` writes a hash matrix that places keys in the last eight row pairs of
+bank 0 and fills that region until the model finds a new key whose creation needs three
+steps. In three rounds every key of the region has a zone of its own, and the new key is
+sent at a random time while a flush of the third-level entry's zone runs. In three more
+rounds every region entry but the third-level one is refreshed in the next tick, and the new
+key arrives at a random time in the tick after, in which only the third-level entry is past
+its timeout. A flow of bank 0 outside the region holds the flush and the scan to their
+guaranteed slots, so that both reach the region late. Packets of the new key and of the
+path's entries follow it, and their results must show the new key in the resident's slot,
+the resident in the second-level entry's slot, the second-level entry in the third-level
+entry's slot and the third-level entry gone. In the aging rounds exactly one expiry event of
+the third-level entry must carry its own handle. The model explains these outcomes equally
+by a two-step path after the flush or the scan had removed the third-level entry, so the
+removal on the move itself is shown only by ``relocation_expires_third`` and
+``relocation_flushes_third``.
 
 Bank engine unit testbench
 ==========================
@@ -886,6 +921,10 @@ Limits of the testbench
 * Event order is checked against windows of issue cycles. An operation's window is that of
   its packet or command, and a scan row pair's is the whole due tick, so the order of a scan
   expiry against a packet in the same tick is only checked within that tick.
+* A three-step relocation that removes its third-level entry gives the same results, events
+  and table as a two-step path taken after the scan or the flush had removed that entry, and
+  the model takes the two-step explanation. Only the cover points show which one the design
+  took.
 * The scan's idle-time rule (room for eight expiries) is checked only through its effect:
   no scan expiry is ever dropped with the event port ready.
 * The unit testbench compares occupancy, counters and flush removals only as totals while

@@ -49,7 +49,10 @@ module cza_ct_bank_points
   logic removed_q;
   logic expired_q;
   logic flushed_q;
+  logic [4:0] searches_q;
+  logic wrote_q;
   logic relocate_moved;
+  logic deep;
 
   // flag class in the order of the specification: rst, syn-ack, syn, fin, ack, none
   always_comb begin
@@ -81,14 +84,22 @@ module cza_ct_bank_points
       removed_q <= 1'b0;
       expired_q <= 1'b0;
       flushed_q <= 1'b0;
+      searches_q <= '0;
+      wrote_q <= 1'b0;
     end else if (relocate_start_i && !relocate_busy_i) begin
       searched_q <= 1'b0;
       removed_q <= 1'b0;
       expired_q <= 1'b0;
       flushed_q <= 1'b0;
+      searches_q <= '0;
+      wrote_q <= 1'b0;
     end else if (relocate_busy_i) begin
       if ((relocate_read_i == 2'b11) && (relocate_write_i == 2'b00)) begin
         searched_q <= 1'b1;
+        if (searches_q != '1) searches_q <= searches_q + 1'b1;
+      end
+      if (relocate_write_i != 2'b00) begin
+        wrote_q <= 1'b1;
       end
       if (relocate_removed_i) begin
         removed_q <= 1'b1;
@@ -98,8 +109,13 @@ module cza_ct_bank_points
     end
   end
 
-  // the near write covers one way when the resident was removed and both ways otherwise
+  // the near write covers one way when the resident was removed and both ways otherwise, and
+  // ends the relocation when the resident or the second-level entry was removed; the far write
+  // ends every other path, one way when the third-level entry was removed
   assign relocate_moved = relocate_done_i && relocate_created_i;
+
+  // a two-step path reads both ways in 5 cycles, a three-step path or none in 20 or more
+  assign deep = searches_q >= 5'd12;
 
   // tcp table rows, original direction
   tcp_original_syn_c: cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -193,13 +209,19 @@ module cza_ct_bank_points
   relocation_one_step_c: cover property (@(posedge clk_i) disable iff (!rst_ni)
     relocate_moved && !removed_q && !searched_q);
   relocation_two_steps_c: cover property (@(posedge clk_i) disable iff (!rst_ni)
-    relocate_moved && !removed_q && searched_q);
+    relocate_moved && !removed_q && searched_q && !deep);
+  relocation_three_steps_c: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    relocate_moved && deep);
   relocation_expires_resident_c: cover property (@(posedge clk_i) disable iff (!rst_ni)
-    relocate_moved && removed_q && expired_q && (relocate_write_i != 2'b11));
+    relocate_moved && removed_q && expired_q && !wrote_q && (relocate_write_i != 2'b11));
   relocation_flushes_resident_c: cover property (@(posedge clk_i) disable iff (!rst_ni)
-    relocate_moved && removed_q && flushed_q && (relocate_write_i != 2'b11));
+    relocate_moved && removed_q && flushed_q && !wrote_q && (relocate_write_i != 2'b11));
   relocation_removes_second_c: cover property (@(posedge clk_i) disable iff (!rst_ni)
-    relocate_moved && removed_q && (relocate_write_i == 2'b11));
+    relocate_moved && removed_q && !wrote_q && (relocate_write_i == 2'b11));
+  relocation_expires_third_c: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    relocate_moved && deep && removed_q && expired_q && wrote_q);
+  relocation_flushes_third_c: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    relocate_moved && deep && removed_q && flushed_q && wrote_q);
   relocation_no_path_c: cover property (@(posedge clk_i) disable iff (!rst_ni)
     relocate_done_i && !relocate_created_i);
 

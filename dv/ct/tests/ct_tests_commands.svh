@@ -187,23 +187,30 @@ task test_command_errors();
   cmd_write(REG_CMD_DATA, 32'h0, response);
   expect_response(6, STATUS_BAD_LENGTH);
 
-  // a header before the payload is complete aborts the open command
-  cmd_write(REG_CMD_HEADER, {16'd7, 8'd10, 8'h03}, response);
-  for (int w = 0; w < 4; w++) cmd_write(REG_CMD_DATA, lookup.payload[w], response);
-  cmd_write(REG_CMD_HEADER, {16'd8, 8'd10, 8'h03}, response);
-  for (int w = 0; w < 10; w++) cmd_write(REG_CMD_DATA, lookup.payload[w], response);
-  expect_response(7, STATUS_ABORTED);
-  expect_response(8, STATUS_NOT_FOUND);
+  // a header before the payload is complete aborts the open command, after a random part of
+  // the payload and a random pause
+  for (int n = 0; n < 3; n++) begin
+    cmd_write(REG_CMD_HEADER, {16'(7 + 2 * n), 8'd10, 8'h03}, response);
+    for (int w = 0; w < $urandom_range(1, 9); w++) cmd_write(REG_CMD_DATA, lookup.payload[w], response);
+    wait_cycles($urandom_range(0, 40));
+    cmd_write(REG_CMD_HEADER, {16'(8 + 2 * n), 8'd10, 8'h03}, response);
+    for (int w = 0; w < 10; w++) cmd_write(REG_CMD_DATA, lookup.payload[w], response);
+    expect_response(16'(7 + 2 * n), STATUS_ABORTED);
+    expect_response(16'(8 + 2 * n), STATUS_NOT_FOUND);
+  end
 
   // payload with no open command
   reg_expect(REG_STICKY, 32'h0, "STICKY before framing error");
-  cmd_write(REG_CMD_DATA, 32'h5, response);
-  if (response != 2'b00) fail("stray payload word refused");
-  wait_cycles(20);
-  reg_read(REG_STICKY, sticky);
-  if (sticky[1:0] != 2'b10) fail($sformatf("STICKY %h after a stray payload word", sticky));
-  reg_write(REG_STICKY, 32'h2);
-  reg_expect(REG_STICKY, 32'h0, "STICKY after clearing");
+  for (int n = 0; n < 3; n++) begin
+    wait_cycles($urandom_range(0, 40));
+    cmd_write(REG_CMD_DATA, 32'(5 + n), response);
+    if (response != 2'b00) fail("stray payload word refused");
+    wait_cycles(20);
+    reg_read(REG_STICKY, sticky);
+    if (sticky[1:0] != 2'b10) fail($sformatf("STICKY %h after a stray payload word", sticky));
+    reg_write(REG_STICKY, 32'h2);
+    reg_expect(REG_STICKY, 32'h0, "STICKY after clearing");
+  end
 
   // overflow: responses are not read, so the response FIFO and then the command FIFO fill
   tag = 16'd100;
@@ -265,19 +272,25 @@ task test_reset_traffic();
   tb_command command;
   logic [1:0] response;
   logic [31:0] sticky;
-  for (int round = 0; round < 4; round++) begin
+  // mid-traffic once, then each of the other three phases three times at random points
+  for (int round = 0; round < 10; round++) begin
+    int phase;
+    phase = (round == 0) ? 0 : 1 + (round - 1) % 3;
     set_control(1'b1, 1'b1, 1'b1, 1'b1);
     batch.delete();
-    for (int n = 0; n < (round == 3 ? ENTRIES * 9 / 10 : 3000); n++) batch.push_back(flow(n, 1'($urandom), 1'b1));
+    for (int n = 0; n < (phase == 3 ? ENTRIES * 9 / 10 : 3000); n++) batch.push_back(flow(n, 1'($urandom), 1'b1));
     foreach (batch[i]) send_queue.push_back(batch[i]);
-    case (round)
+    case (phase)
       0: wait_cycles($urandom_range(500, 1500));
       1: begin
+        int words;
+        // a write takes at most ten cycles, so the reset comes after the last word sent
+        words = $urandom_range(1, 10);
         command = key_command(OPCODE_INSERT, connection(5000, 1'b0, 8'd17), {32'h0a, 32'h0});
         fork
-          send_command(command, 5);
+          send_command(command, words);
         join_none
-        wait_cycles(40);
+        wait_cycles(10 * (words + 1) + $urandom_range(0, 300));
       end
       2: begin
         // creations running into the flush would leave its count open, so traffic stops first
@@ -309,7 +322,7 @@ task test_reset_traffic();
     events_taken = 0;
     wait_ready();
     reg_expect(REG_OCCUPANCY, 32'h0, "OCCUPANCY after reset");
-    if (round == 1) begin
+    if (phase == 1) begin
       reg_write(REG_CMD_DATA, 32'h0);
       wait_cycles(20);
     end
@@ -317,7 +330,7 @@ task test_reset_traffic();
     reg_expect(REG_CONTROL, 32'hd, "CONTROL after reset");
     reg_expect(REG_RSP_LEVEL, 32'h0, "RSP_LEVEL after reset");
     reg_expect(REG_PACKETS, 32'h0, "PACKETS after reset");
-    if (round == 1 && !sticky[1]) fail("payload after reset did not set the framing bit");
+    if (phase == 1 && !sticky[1]) fail("payload after reset did not set the framing bit");
     reg_write(REG_STICKY, 32'hf);
 
     // traffic and a command after reset
@@ -332,7 +345,7 @@ task test_reset_traffic();
     status_count = '{default: 0};
     events_taken = 0;
   end
-  figure("reset: four resets, mid-traffic, mid-command, mid-flush and mid-relocation");
+  figure("reset: ten resets, once mid-traffic and three times each mid-command, mid-flush and mid-relocation");
 endtask
 
 // every port driven in the first cycle after reset; registers answer during the walk

@@ -333,20 +333,23 @@ task test_tick_changes();
   send(batch);
   drain(0);
 
-  // in the quiet part of a tick, after its pass
-  target = model.tick_start(model.tick_at(cycle) + 1) + 128 * ROWS + 200;
-  while (cycle < target) @(negedge vif.clk);
-  set_timeout(10, 3);
-  wait_cycles(period / 3);
-  set_tick_period(period + 1000);
-  reg_read(REG_TICK, value);
-  if (value[15:0] != 16'(model.tick_at(cycle)) && value[15:0] != 16'(model.tick_at(cycle - 20))) begin
-    fail($sformatf("TICK reads %0d, expected %0d", value[15:0], model.tick_at(cycle)));
+  // in the quiet part of three ticks, after each pass, at random points; the timeout only grows,
+  // so that no entry becomes due in a tick whose pass has ended
+  for (int n = 0; n < 3; n++) begin
+    target = model.tick_start(model.tick_at(cycle) + 1) + 128 * ROWS + 200 + $urandom_range(0, 32 * ROWS);
+    while (cycle < target) @(negedge vif.clk);
+    set_timeout(10, 3);
+    wait_cycles($urandom_range(16 * ROWS, 64 * ROWS));
+    set_tick_period(period + 1000 * (n + 1));
+    reg_read(REG_TICK, value);
+    if (value[15:0] != 16'(model.tick_at(cycle)) && value[15:0] != 16'(model.tick_at(cycle - 20))) begin
+      fail($sformatf("TICK reads %0d, expected %0d", value[15:0], model.tick_at(cycle)));
+    end
   end
   batch.delete();
   for (int id = 200; id < 300; id++) batch.push_back(with_flags(connection(id, 1'b0, 8'd17), 0, 0, 0, 0, 1));
   send(batch);
-  wait_cycles(7 * (period + 1000));
+  wait_cycles(7 * (period + 3000));
   drain();
   figure($sformatf("tick and timeout changes: %0d expired of 300", model.count["expired"]));
   if (model.count["expired"] != 300) fail("not every entry expired after the changes");
