@@ -1050,6 +1050,10 @@ The register block (``cza_ct_cmd_frontend``) contains the AXI4-Lite slave, the c
 status registers, the hash matrix, the counters, the command FIFO with its parser and the
 response FIFO. It is built from ``cza_ct_axil`` (bus channels), ``cza_ct_regs`` (decode,
 storage and read data), ``cza_ct_counters``, ``cza_ct_cmd_parser`` and ``cza_ct_rsp_fifo``.
+``cza_ct_regs`` holds the decode, the control and status registers and the read data in
+``cza_ct_control_regs``, and the hash matrix in two ``cza_ct_hash_matrix`` slices of 11
+output bits each, which take the same write and read index and each return their bits of
+the word.
 No access waits for another unit, so every access has a fixed latency.
 
 =====================  ================================================================

@@ -827,8 +827,8 @@ M17, M19, M23                          killed by ``command_errors``
 M10, M12, M13, M15, M21, M24, M29      killed by the bank unit testbench
 M07                                    proved, with the slot's inputs held quiet for the first
                                        64 cycles after reset as ``quiet_after_reset_a`` checks
-M26                                    proved
-M05, M18                               waived as equivalent, see ``waived.txt``
+M18, M26                               proved
+M05                                    waived as equivalent, see ``waived.txt``
 =====================================  ==========================================================
 
 Netlist checks

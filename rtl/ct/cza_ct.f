@@ -28,6 +28,8 @@ rtl/ct/cza_ct_cmd_flush.sv
 rtl/ct/cza_ct_cmd_proc.sv
 rtl/ct/cza_ct_sum_tree.sv
 rtl/ct/cza_ct_axil.sv
+rtl/ct/cza_ct_control_regs.sv
+rtl/ct/cza_ct_hash_matrix.sv
 rtl/ct/cza_ct_regs.sv
 rtl/ct/cza_ct_counters.sv
 rtl/ct/cza_ct_cmd_parser.sv
