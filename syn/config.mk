@@ -169,3 +169,16 @@ endif
 ifeq ($(DESIGN_NAME),cza_ct_bank_retire)
 export CORE_UTILIZATION = 30
 endif
+
+# register block and hash pieces at the shipped build, each core sized for its ports: one matrix
+# slice 3,486 port bits on 20,872 cells (2,717 um2), the keyed hash 7,227 on 15,875 (2,147 um2),
+# the command decoder 852 on 528 cells (42 um2)
+ifeq ($(DESIGN_NAME),cza_ct_hash_matrix)
+export CORE_UTILIZATION = 28
+endif
+ifeq ($(DESIGN_NAME),cza_ct_hash)
+export CORE_UTILIZATION = 5
+endif
+ifeq ($(DESIGN_NAME),cza_ct_cmd_decode)
+export CORE_UTILIZATION = 9
+endif
