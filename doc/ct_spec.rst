@@ -334,8 +334,26 @@ command (insert, delete, lookup, set mark) canonicalises and hashes its key as a
 does and runs as one operation in the key's bank. Read runs as one operation in the
 handle's bank. Flush runs a row pair operation in every bank for every row, removing the
 entries of the whole table or of one zone, and answers with the number removed, including
-those that relocations removed while it ran. Entries created in rows that a running flush
-has already passed are kept.
+those that relocations removed while it ran.
+
+A read returns the slot as the operations of its bank before it left it, so it shows the
+slot between two consecutive operations on it and never part of one. A packet of the
+read's bank whose result was taken before the read's last payload word was written comes
+before the read, and one accepted after the read's response entered the response FIFO
+comes after it. Every other packet of the bank can come on either side, in the order of
+the bank's queue, so the read returns the slot as it was before all of these packets,
+between two of them or after all of them.
+
+A flush removes the matching entries that a row pair holds when the flush's operation for
+that row pair issues in the bank. An entry created while a flush runs, by a packet or an
+insert, is kept when the flush's operation for the entry's row pair issued before the
+creation, and it is removed and counted in the flush's total when that operation issues
+after the creation. The row pair is that of the slot the entry takes, which can be either
+of the key's two candidate rows. The creation and the flush's operation use the same row,
+so the one that issues second waits for the first one's write-back and sees its every
+effect (see Bank engine, Forwarding and hold rules). At the row pair that the flush is
+processing, the entry is therefore either removed with the other entries of the row pair
+or kept.
 
 Insert creates the entry with the given state, established flag and mark, the orientation
 of the given endpoints and the current tick as last seen, by the placement rules above. It

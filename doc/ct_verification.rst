@@ -74,11 +74,27 @@ exactly the outcomes of the orders allowed and no other:
   move, and keeps the variant that gives the outcome seen.
 * A packet and a key command on one key. Results of the key taken after the command's last
   payload word was written are held until its response is read, and the model tries the
-  command at every position among them.
+  command at every position among them, up to the last packet accepted before the
+  ``RSP_LEVEL`` read that first showed the response. A read by handle is tried in the same
+  way among the packets of its bank, so it passes only with the slot as it was before,
+  between or after the packets of that slot.
 * A relocation during a flush. A moved entry that matches the flush is tried removed and
   moved.
 * A flush and packets. For an operation that overlaps a running flush, the model tries
   every position of the flush in the bank's rows, which it walks upwards like the scan.
+  The flush cannot have reached row ``r`` earlier than ``r`` cycles after its last payload
+  word, so before that the entries of the row are present.
+* A creation during a flush. An entry created in the flush's zone is kept when the flush
+  has certainly passed its row (more than ``96 + 196 x (row + 1)`` cycles after the flush's
+  last payload word, from the pass bound of the specification) and left to the flush when
+  the flush cannot have reached it. In between, the flush's position is a choice of the
+  creating operation like any other, so a creation whose slot depends on the removals in
+  its rows is decided by the handle seen. When variants on both sides of the front explain
+  the result, the entry is held in doubt. The flush's total then counts it as optional and
+  bounds how many of the entries in doubt were removed, and the next operation that finds
+  or misses the entry decides it within that bound. A creation that only a kept entry
+  explains shows the flush past its row, and every later operation of that bank sees the
+  rows below it as passed, because the flush walks a bank's rows upwards.
 
 The scan and the flush are modelled by their position in the bank's rows: within an
 entry's due tick, entries in rows below the position are gone, and the others are still
@@ -97,10 +113,8 @@ Once matched, each event is tagged with the operation that raised it: a packet (
 its acceptance cycle), a command (by the cycle of its last payload word) or a scan row pair
 (by due tick and row). The events of one bank must follow the order of their operations
 within each source, events of one operation may leave in any order, and an issue cycle must
-exist inside every operation's window that keeps the cycles in event order. A read by handle
-is tried at every position among the packets of its bank that race it, as a key command is
-among the packets of its key, and ``COMMANDS`` and ``COMMAND_ERRORS`` are compared with the
-responses at the end of each test.
+exist inside every operation's window that keeps the cycles in event order. ``COMMANDS``
+and ``COMMAND_ERRORS`` are compared with the responses at the end of each test.
 
 Checks
 ======
@@ -191,13 +205,20 @@ test                     stimulus and checks
 ``event_order``          one bank creates TCP entries in eight bursts from the start of the scan pass
                          that expires its UDP entries, once with the event port always ready and once
                          ready half the time: creation and expiry events must interleave
-``read_race``            60 reads by handle of one bank's slots while packets of that bank change
-                         the slot (TCP setup, a UDP reply, a creation into the empty slot and a
-                         reset of it): the read must be seen first and last at least once
+``read_race``            80 reads by handle spread over every bank, each racing two or three packets
+                         that change its slot (TCP setup and close, a UDP creation and its reply, a
+                         TCP creation and a reset), spaced 1 to 12 cycles apart, and in every other
+                         read one packet of another entry of the bank; results are held until the
+                         read's last word is written, so every packet is in the free window: reads
+                         must land before all, between two and after all of the slot's packets, and
+                         between two in at least two banks
 ``flush_create``         a zone flush slowed by a flow that keeps its bank's queue busy, eight keys of
                          the zone created just after the flush starts in the bank's last eighth of
-                         rows and eight created late in its first eighth: the late keys are kept, the
-                         early ones are removed and counted in the flush's total
+                         rows, eight created late in its first eighth, and 24 (12 at 64 rows) created
+                         in the rows next to the flush's estimated front, half of them in rows where
+                         a marker of the zone makes the new entry's slot show the side of the front:
+                         the late keys are kept, the early ones are removed, creations at the front
+                         must be decided on both sides of it, and each is looked up after the flush
 ``second_level_expiry``  a region at the end of the scan's row order is filled until a new key needs a
                          two-step path, the residents are refreshed a tick later and the new key
                          arrives early in the tick in which the second-level entry is past its
@@ -914,10 +935,13 @@ the release.
 Limits of the testbench
 =======================
 
-* An entry created in the zone of a running flush is decided only where the flush has
-  certainly passed its row (more than 96 + 196 x (row + 1) cycles after the flush's last
-  payload word, from the pass bound of the specification) or cannot have reached it (fewer
-  than ``row`` cycles after). A creation in between fails the test as undecidable.
+* The flush's front is known only from its timing bounds and from creations whose handle
+  shows the side, so a creation at the front in a row with no entry of the flushed zone is
+  accepted on both sides of it. The flush's total still bounds how many such entries were
+  removed, and a lookup decides each one.
+* A read by handle is placed among the packets of its bank up to the ``RSP_LEVEL`` read that
+  first showed its response, which is a few cycles after the response entered the response
+  FIFO, so a packet accepted in those cycles is tried on both sides of the read.
 * Event order is checked against windows of issue cycles. An operation's window is that of
   its packet or command, and a scan row pair's is the whole due tick, so the order of a scan
   expiry against a packet in the same tick is only checked within that tick.

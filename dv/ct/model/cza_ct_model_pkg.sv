@@ -152,6 +152,7 @@ package cza_ct_model_pkg;
     longint seen_lo;
     longint seen_hi;
     bit flush_kept;
+    bit flush_doubt;
   } m_slot_t;
 
   typedef enum int {
@@ -219,6 +220,20 @@ package cza_ct_model_pkg;
     longint flush_removed;
     longint flush_written = 64'h4000_0000_0000_0000;
 
+    // creations at the flush front that the outcome did not decide: after the flush, each is
+    // either kept or removed, and the flush's total bounds how many were removed
+    int doubt_left = 0;
+    int doubt_removed_min = 0;
+    int doubt_removed_max = 0;
+    int close_slot = -1;
+    bit close_kept;
+
+    // rows that the flush had certainly passed in a bank by a cycle, from creations that only
+    // a kept entry explained; the flush walks a bank's rows upwards, so it stays past them
+    int passed_bank[$];
+    int passed_row[$];
+    longint passed_cycle[$];
+
     // events matched since the testbench last looked, with the operation that raised each
     cza_ct_event_t resolved_event[$];
     m_origin_t resolved_origin[$];
@@ -251,6 +266,7 @@ package cza_ct_model_pkg;
         slots[i].seen_lo = 0;
         slots[i].seen_hi = 0;
         slots[i].flush_kept = 1'b0;
+        slots[i].flush_doubt = 1'b0;
       end
       m_reset_matrix(matrix);
       foreach (timeout[i]) timeout[i] = m_timeout_reset(i);
@@ -269,12 +285,19 @@ package cza_ct_model_pkg;
       resolved_origin.delete();
       flush_running = 1'b0;
       flush_written = 64'h4000_0000_0000_0000;
+      doubt_left = 0;
+      doubt_removed_min = 0;
+      doubt_removed_max = 0;
+      passed_bank.delete();
+      passed_row.delete();
+      passed_cycle.delete();
     endfunction
 
     static string count_names[] = '{"packets", "hits", "created", "full", "invalid", "misses",
                                     "expired", "create_events", "expire_events", "one_step",
                                     "two_steps", "three_steps", "walk_expired", "walk_flushed",
-                                    "commands", "command_errors", "flush_kept"};
+                                    "commands", "command_errors", "flush_kept", "flush_decided",
+                                    "flush_doubt", "doubt_kept", "doubt_removed"};
 
     // time base
 
@@ -369,6 +392,7 @@ package cza_ct_model_pkg;
       empty.seen_lo = 0;
       empty.seen_hi = 0;
       empty.flush_kept = 1'b0;
+      empty.flush_doubt = 1'b0;
       write_slot(index, empty);
     endfunction
 
@@ -383,6 +407,7 @@ package cza_ct_model_pkg;
     // a valid slot whose entry the scan may already have removed reads as the choice says
     function bit present(int index);
       if (!slots[index].entry.valid) return 1'b0;
+      if (slots[index].flush_doubt) return doubt_present(index);
       if (gone_possible(index)) begin
         if (expiry_seen(index)) begin
           expire(index);
@@ -410,10 +435,13 @@ package cza_ct_model_pkg;
       end
       // a running flush may already have passed the entry's row pair; it walks the rows
       // upwards, so the choice is the first row it has not reached
-      if (flush_running && flush_matches(index) && op.last >= flush_window.first && !slots[index].flush_kept) begin
-        if (!(-2 inside {touched})) touched.push_back(-2);
-        if (!(row_of(index) inside {flush_rows})) flush_rows.push_back(row_of(index));
-        if (!choice.exists(-2) || row_of(index) >= choice[-2]) return 1'b1;
+      if (flush_running && flush_matches(index) && op.last >= flush_window.first && !slots[index].flush_kept &&
+          op.last >= flush_written + row_of(index)) begin
+        if (!front_passed(index)) begin
+          if (!(-2 inside {touched})) touched.push_back(-2);
+          if (!(row_of(index) inside {flush_rows})) flush_rows.push_back(row_of(index));
+          if (!choice.exists(-2) || row_of(index) >= choice[-2]) return 1'b1;
+        end
         flush_removed++;
         clear_slot(index);
         return 1'b0;
@@ -574,21 +602,70 @@ package cza_ct_model_pkg;
 
     // an entry created during a flush in a row that the flush has certainly passed is kept; one
     // in a row that it cannot have reached yet is left to it. The flush takes at most one row
-    // per cycle, and with packets waiting at least one in 196 cycles.
+    // per cycle, and with packets waiting at least one in 196 cycles. In between, the flush's
+    // position in the bank is a choice of the operation, as for the entries that its placement
+    // saw, and apply finds out whether the outcome decides it.
     function void flush_front(int index);
       m_slot_t value;
       longint row;
       row = row_of(index);
       if (op.last < flush_written + row) return;
-      if (op.first > flush_written + M_FLUSH_START_CYCLES + M_FLUSH_ROW_CYCLES * (row + 1)) begin
-        value = slots[index];
-        value.flush_kept = 1'b1;
-        write_slot(index, value);
-        count["flush_kept"]++;
-        return;
+      if (op.first <= flush_written + M_FLUSH_START_CYCLES + M_FLUSH_ROW_CYCLES * (row + 1) &&
+          !front_passed(index)) begin
+        if (!(-2 inside {touched})) touched.push_back(-2);
+        if (!(int'(row) inside {flush_rows})) flush_rows.push_back(int'(row));
+        close_slot = index;
+        close_kept = choice.exists(-2) && row < choice[-2];
+        if (!close_kept) return;
       end
-      errors.push_back($sformatf("handle %04h created in row %0d too close to the running flush's front to decide",
-                                 handle_of(index), row));
+      value = slots[index];
+      value.flush_kept = 1'b1;
+      write_slot(index, value);
+      count["flush_kept"]++;
+    endfunction
+
+    function bit front_passed(int index);
+      foreach (passed_bank[i]) begin
+        if (passed_bank[i] == index / (8 * rows) && row_of(index) < passed_row[i] && op.first > passed_cycle[i]) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // an entry whose creation at the flush front either outcome explains
+    function bit doubt_present(int index);
+      m_slot_t value;
+      bit removed;
+      if (flush_running) begin
+        // the flush may remove it later, so it stays in doubt while present
+        if (!flush_matches(index) || op.last < flush_written + row_of(index)) return 1'b1;
+        if (!(index inside {touched})) touched.push_back(index);
+        if (!choice.exists(index) || choice[index] != 1) return 1'b1;
+        flush_removed++;
+        clear_slot(index);
+        return 1'b0;
+      end
+      // after the flush, its total says how many of the entries in doubt it removed
+      if (doubt_removed_max <= 0) begin
+        removed = 1'b0;
+      end else if (doubt_removed_min >= doubt_left) begin
+        removed = 1'b1;
+      end else begin
+        if (!(index inside {touched})) touched.push_back(index);
+        removed = choice.exists(index) && choice[index] == 1;
+      end
+      doubt_left--;
+      if (removed) begin
+        doubt_removed_min--;
+        doubt_removed_max--;
+        count["doubt_removed"]++;
+        clear_slot(index);
+        return 1'b0;
+      end
+      count["doubt_kept"]++;
+      value = slots[index];
+      value.flush_doubt = 1'b0;
+      write_slot(index, value);
+      return 1'b1;
     endfunction
 
     // an operation that overlaps a flush may issue before it starts or after it ends. One
@@ -932,6 +1009,7 @@ package cza_ct_model_pkg;
             put_status(STATUS_FULL);
             return;
           end
+          if (flush_running && flush_matches(index) && op.last >= flush_window.first) flush_front(index);
           put_status(STATUS_OK);
           put(32'(handle_of(index)));
         end
@@ -960,6 +1038,7 @@ package cza_ct_model_pkg;
       out_words.delete();
       out_mask.delete();
       path_third = -1;
+      close_slot = -1;
       if (op_kind == 0) run_packet();
       else run_command();
     endfunction
@@ -971,6 +1050,7 @@ package cza_ct_model_pkg;
     longint saved_count[string];
     longint saved_flush_removed;
     int saved_resolved_size;
+    int saved_doubt[3];
 
     function void save();
       saved_resolved_size = resolved_event.size();
@@ -979,6 +1059,7 @@ package cza_ct_model_pkg;
       saved_early_cycle = early_cycle;
       saved_count = count;
       saved_flush_removed = flush_removed;
+      saved_doubt = '{doubt_left, doubt_removed_min, doubt_removed_max};
     endfunction
 
     function void restore();
@@ -988,6 +1069,9 @@ package cza_ct_model_pkg;
       early_cycle = saved_early_cycle;
       count = saved_count;
       flush_removed = saved_flush_removed;
+      doubt_left = saved_doubt[0];
+      doubt_removed_min = saved_doubt[1];
+      doubt_removed_max = saved_doubt[2];
       while (resolved_event.size() > saved_resolved_size) begin
         void'(resolved_event.pop_back());
         void'(resolved_origin.pop_back());
@@ -1008,9 +1092,9 @@ package cza_ct_model_pkg;
 
     function bit apply(const ref logic [31:0] seen[$], output string expected_text);
       int items[$];
-      int options, total;
+      int total;
       int held[int];
-      bit holding;
+      bit holding, held_third, found_kept, found_removed, current_held, done;
       logging = 1'b1;
       undo.delete();
       choice.delete();
@@ -1018,77 +1102,101 @@ package cza_ct_model_pkg;
       flush_rows.delete();
       scan_rows.delete();
       holding = 1'b0;
+      held_third = 1'b0;
+      found_kept = 1'b0;
+      found_removed = 1'b0;
+      current_held = 1'b0;
+      done = 1'b0;
       save();
       run_op();
       expected_text = words_text(out_words);
       // a three-step path can give the same result as a shorter one that a flush or scan
       // further on would allow, so the shorter one is looked for before the three steps are
-      // taken
-      if (outcome_matches(seen)) begin
-        if (skip_matches == 0) begin
-          if (path_third < 0) begin
-            logging = 1'b0;
-            return 1'b1;
-          end
-          held = choice;
-          holding = 1'b1;
-        end else begin
-          skip_matches--;
-        end
-      end
-      for (int round = 0; round < 3; round++) begin
+      // taken. A creation at the flush front is kept or left to the flush by the variant, so
+      // the search goes on until both have explained the outcome or none is left.
+      for (int round = 0; round < 4 && !done; round++) begin
         int values[$][$];
-        items = touched;
-        if (items.size() == 0) break;
-        total = 1;
-        foreach (items[i]) begin
-          int list[$];
-          if (items[i] == -2) begin
-            list = '{0};
-            foreach (flush_rows[r]) list.push_back(flush_rows[r] + 1);
-          end else if (items[i] == -3) begin
-            list = '{0};
-            foreach (scan_rows[r]) list.push_back(scan_rows[r] + 1);
-          end else begin
-            list = '{0, 1, 2};
-          end
-          // the scan and the flush only move on, so the least progress that explains the
-          // outcome is taken first and a later operation can still find them further on
-          if (items[i] inside {-2, -3}) list.sort();
-          values.push_back(list);
-          total *= list.size();
-        end
-        if (total > 20000) break;
-        for (int v = 1; v < total; v++) begin
-          int code;
-          restore();
-          choice.delete();
-          code = v;
+        if (round == 0) begin
+          total = 1;
+        end else begin
+          items = touched;
+          if (items.size() == 0) break;
+          total = 1;
           foreach (items[i]) begin
-            choice[items[i]] = values[i][code % values[i].size()];
-            code /= values[i].size();
-          end
-          run_op();
-          if (outcome_matches(seen)) begin
-            if (skip_matches == 0) begin
-              if (path_third < 0) begin
-                logging = 1'b0;
-                return 1'b1;
-              end
-              if (!holding) begin
-                held = choice;
-                holding = 1'b1;
-              end
+            int list[$];
+            if (items[i] == -2) begin
+              list = '{0};
+              foreach (flush_rows[r]) list.push_back(flush_rows[r] + 1);
+            end else if (items[i] == -3) begin
+              list = '{0};
+              foreach (scan_rows[r]) list.push_back(scan_rows[r] + 1);
             end else begin
-              skip_matches--;
+              list = '{0, 1, 2};
             end
+            // the scan and the flush only move on, so the least progress that explains the
+            // outcome is taken first and a later operation can still find them further on
+            if (items[i] inside {-2, -3}) list.sort();
+            values.push_back(list);
+            total *= list.size();
+          end
+          if (total > 20000) break;
+        end
+        for (int v = (round == 0) ? 0 : 1; v < total; v++) begin
+          if (round > 0) begin
+            int code;
+            restore();
+            choice.delete();
+            code = v;
+            foreach (items[i]) begin
+              choice[items[i]] = values[i][code % values[i].size()];
+              code /= values[i].size();
+            end
+            run_op();
+            current_held = 1'b0;
+          end
+          if (!outcome_matches(seen)) continue;
+          if (skip_matches > 0) begin
+            skip_matches--;
+            continue;
+          end
+          if (close_slot >= 0) begin
+            if (close_kept) found_kept = 1'b1;
+            else found_removed = 1'b1;
+          end
+          if (!holding || (held_third && path_third < 0)) begin
+            held = choice;
+            holding = 1'b1;
+            held_third = path_third >= 0;
+            current_held = 1'b1;
+          end
+          if (!held_third && (close_slot < 0 || (found_kept && found_removed))) begin
+            done = 1'b1;
+            break;
           end
         end
-        if (touched.size() == items.size()) break;
+        if (round > 0 && touched.size() == items.size()) break;
       end
-      restore();
-      choice = held;
-      run_op();
+      if (!current_held) begin
+        restore();
+        choice = held;
+        run_op();
+      end
+      if (holding && found_kept && found_removed && close_slot >= 0) begin
+        m_slot_t value;
+        value = slots[close_slot];
+        if (value.flush_kept) count["flush_kept"]--;
+        value.flush_kept = 1'b0;
+        value.flush_doubt = 1'b1;
+        write_slot(close_slot, value);
+        count["flush_doubt"]++;
+      end else if (holding && close_slot >= 0) begin
+        count["flush_decided"]++;
+        if (found_kept) begin
+          passed_bank.push_back(close_slot / (8 * rows));
+          passed_row.push_back(row_of(close_slot) + 1);
+          passed_cycle.push_back(op.last);
+        end
+      end
       logging = 1'b0;
       return holding;
     endfunction
@@ -1129,14 +1237,18 @@ package cza_ct_model_pkg;
     endfunction
 
     // flush at its response: the count of removed entries lies in [low, high]; an entry the
-    // scan may have taken first leaves an optional expiry event
-    function void flush(bit zone_only, logic [15:0] zone, m_window_t window,
+    // scan may have taken first leaves an optional expiry event, and an entry created in doubt
+    // at the front stays in doubt within the count seen
+    function void flush(bit zone_only, logic [15:0] zone, m_window_t window, longint seen,
                         output longint low, output longint high);
+      int scan_optional;
       op = window;
       flush_zone_only = zone_only;
       flush_zone = zone;
       low = flush_removed;
       high = flush_removed;
+      scan_optional = 0;
+      doubt_left = 0;
       foreach (slots[i]) begin
         // the scan pass of the entry's due tick has ended, so the flush finds its slot empty
         if (slots[i].entry.valid && !present_possible(i)) begin
@@ -1148,9 +1260,15 @@ package cza_ct_model_pkg;
           continue;
         end
         if (!slots[i].entry.valid || !flush_matches(i)) continue;
+        if (slots[i].flush_doubt) begin
+          doubt_left++;
+          high++;
+          continue;
+        end
         if (uncertain(i)) begin
           m_event_t e;
           high++;
+          scan_optional++;
           if (expire_events) begin
             e.ev.kind = EVENT_EXPIRE;
             e.ev.handle = cza_ct_handle_t'(handle_of(i));
@@ -1168,8 +1286,13 @@ package cza_ct_model_pkg;
         end
         clear_slot(i);
       end
+      doubt_removed_max = (seen - low < doubt_left) ? int'(seen - low) : doubt_left;
+      doubt_removed_min = (seen - low - scan_optional > 0) ? int'(seen - low - scan_optional) : 0;
       flush_removed = 0;
       flush_running = 1'b0;
+      passed_bank.delete();
+      passed_row.delete();
+      passed_cycle.delete();
       flush_written = 64'h4000_0000_0000_0000;
     endfunction
 

@@ -99,6 +99,7 @@ module cza_ct_tb_top #(
     longint started = 0;
     longint written = -1;
     longint answered = -1;
+    longint level_seen = -1;
     tb_packet_t deferred[$];
     cza_ct_result_t deferred_results[$];
     longint deferred_taken[$];
@@ -798,16 +799,20 @@ module cza_ct_tb_top #(
     // reads responses in order and checks each against the model
     task poll();
       logic [31:0] level, header, word;
+      longint level_cycle;
       tb_command command;
       forever begin
         @(negedge vif.clk);
         if (!poll_responses || outstanding.size() == 0 || !vif.rst_n) continue;
         reg_read(REG_RSP_LEVEL, level);
+        // the level was sampled before this cycle, so the response was already in the FIFO
+        level_cycle = cycle;
         if (level == 0 || !vif.rst_n) continue;
         reg_read(REG_RSP_DATA, header);
         if (!vif.rst_n || outstanding.size() == 0) continue;
         command = outstanding.pop_front();
         command.answered = cycle;
+        command.level_seen = level_cycle;
         command.waiting = 0;
         if ((command.key_command || command.read_bank >= 0) && !command.aborted) begin
           foreach (inflight[i]) if (races(command, inflight[i])) command.waiting++;
@@ -855,7 +860,8 @@ module cza_ct_tb_top #(
       if (command.opcode == OPCODE_FLUSH && command.length == 1) begin
         longint low, high;
         model.flush_window.last = cycle;
-        model.flush(command.flush_zone_only, command.flush_zone, '{command.written, cycle}, low, high);
+        model.flush(command.flush_zone_only, command.flush_zone, '{command.written, cycle},
+                    command.response.size() > 1 ? longint'(command.response[1]) : 0, low, high);
         if (command.response.size() != 2 || command.response[0] != 0 ||
             command.response[1] < low || command.response[1] > high) begin
           fail($sformatf("flush %0d: response %s, expected OK and %0d to %0d entries", command.tag,
@@ -865,10 +871,10 @@ module cza_ct_tb_top #(
       end
 
       // packets of the same key taken while the command ran may come before or after it, and
-      // those accepted after its answer come after it
+      // those accepted after its response was seen in the FIFO come after it
       last_position = 0;
       while (last_position < command.deferred.size() &&
-             command.deferred[last_position].accepted <= command.answered) begin
+             command.deferred[last_position].accepted <= command.level_seen) begin
         last_position++;
       end
       for (int position = 0; position <= last_position; position++) begin
