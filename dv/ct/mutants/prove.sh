@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# proves one row of the mutant table equivalent to the unchanged design with eqy
+# proves one row of the mutant table equivalent to the unchanged design, with eqy or with a
+# SymbiYosys miter of the row's unit
 # usage: prove.sh ID [TREE]; TREE holds the mutated rtl/, by default a copy made here
 set -euo pipefail
 cd "$(dirname "$0")/../../.."
@@ -8,7 +9,9 @@ id=$1
 tree=${2:-}
 proofs=dv/ct/mutants/proofs
 work=${PROOF_DIR:-$root/build/ct-mutants/proofs}/$id
-config=$proofs/$id.eqy
+tool=eqy
+[ -f "$proofs/$id.sby" ] && tool=sby
+config=$proofs/$id.$tool
 [ -f "$config" ] || { echo "no proof for $id"; exit 1; }
 rm -rf "$work"
 mkdir -p "$work/gold" "$work/gate"
@@ -30,22 +33,48 @@ tree=$(cd "$tree" && pwd)
 
 # both sides start in reset through a wrapper made from the unit's own port list
 unit=$(sed -n 's/^# unit: *//p' "$config")
-for side in gold gate; do
-  source=$root
-  [ "$side" = gold ] || source=$tree
-  python3 $proofs/wrap.py "$source/rtl/ct/$unit.sv" "$proofs/${id}_wrapper.sv" \
-    >"$work/$side/wrapper.sv"
-done
-sed -e "s|@GOLD@|$root|g" -e "s|@GATE@|$tree|g" -e "s|@WORK@|$work|g" "$config" \
-  >"$work/$id.eqy"
+gate=$tree
+if [ "$tool" = eqy ]; then
+  for side in gold gate; do
+    source=$root
+    [ "$side" = gold ] || source=$tree
+    python3 $proofs/wrap.py "$source/rtl/ct/$unit.sv" "$proofs/${id}_wrapper.sv" \
+      >"$work/$side/wrapper.sv"
+  done
+else
+  # the miter reads the packages of the unchanged tree, so the copy may differ only in the
+  # unit, which is renamed to sit beside the original
+  changed=$(diff -rq "$root/rtl" "$tree/rtl" | awk '{print $2}' | sed "s|^$root/||" \
+    | paste -sd ' ' || true)
+  if [ "$changed" != "rtl/ct/$unit.sv" ]; then
+    echo "$id NOT PROVED, the copy differs in ${changed:-no file} rather than rtl/ct/$unit.sv alone"
+    exit 1
+  fi
+  gate=$work/gate
+  sed -E "s/^module $unit\b/module ${unit}_mutant/" "$tree/rtl/ct/$unit.sv" >"$gate/$unit.sv"
+  for side in gold gate; do
+    name=$unit
+    [ "$side" = gold ] || name=${unit}_mutant
+    python3 $proofs/wrap.py "$root/rtl/ct/$unit.sv" "$proofs/${id}_wrapper.sv" \
+      | sed "s/@UNIT@/$name/g" >"$work/$side/wrapper.sv"
+  done
+fi
+sed -e "s|@GOLD@|$root|g" -e "s|@GATE@|$gate|g" -e "s|@WORK@|$work|g" \
+  -e "s|@PROOFS@|$root/$proofs|g" "$config" >"$work/$id.$tool"
 
 started=$(date +%s)
 status=0
-(cd "$work" && TMPDIR=/tmp timeout "${PROOF_TIMEOUT:-1200}" eqy -f "$id.eqy" >eqy.log 2>&1) || status=$?
-grep -E "Proved|Could not|Failed|DONE" "$work/eqy.log" | sed 's/^EQY *[0-9:]* *//' || true
+(cd "$work" && TMPDIR=/tmp timeout "${PROOF_TIMEOUT:-1200}" $tool -f "$id.$tool" >$tool.log 2>&1) \
+  || status=$?
+if [ "$tool" = eqy ]; then
+  grep -E "Proved|Could not|Failed|DONE" "$work/eqy.log" | sed 's/^EQY *[0-9:]* *//' || true
+else
+  grep -E "summary: (engine|successful|Elapsed process|  failed)|DONE" "$work/sby.log" \
+    | sed 's/^SBY *[0-9:]* *//' || true
+fi
 if [ "$status" -eq 0 ] && [ -f "$work/$id/PASS" ]; then
   echo "$id PROVED in $(($(date +%s) - started)) s"
 else
-  echo "$id NOT PROVED, eqy status $status (see $work/eqy.log)"
+  echo "$id NOT PROVED, $tool status $status (see $work/$tool.log)"
   exit 1
 fi

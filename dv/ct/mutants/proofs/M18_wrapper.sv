@@ -1,4 +1,4 @@
-module cza_ct_control_regs_from_reset
+module @UNIT@_from_reset
 @PORTS@
 
   logic started_q = 1'b0;
@@ -7,7 +7,7 @@ module cza_ct_control_regs_from_reset
     started_q <= 1'b1;
   end
 
-  cza_ct_control_regs #(
+  @UNIT@ #(
     .CFG(CFG)
   ) u_dut (
     .*,

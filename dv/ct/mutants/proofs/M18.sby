@@ -1,0 +1,22 @@
+# unit: cza_ct_control_regs
+[options]
+mode prove
+depth 4
+
+[engines]
+smtbmc yices
+
+# signals of the same name on both sides are merged, so the mutant's logic reads the
+# original's nets, and every value the mutant computes for such a signal is asserted equal to
+# the original's. The signals in M18_unmatched.txt keep their own copy on each side. Logic that
+# is then identical on both sides folds into one, which also gives each register without reset
+# a single power-up value.
+[script]
+read_slang -D SYNTHESIS --allow-hierarchical-const @GOLD@/rtl/ct/cza_ct_pkg.sv @GOLD@/rtl/ct/cza_ct_control_regs.sv @GATE@/cza_ct_control_regs.sv @WORK@/gold/wrapper.sv @WORK@/gate/wrapper.sv --top cza_ct_control_regs_from_reset --top cza_ct_control_regs_mutant_from_reset
+proc
+opt_clean
+equiv_make -blacklist @PROOFS@/M18_unmatched.txt cza_ct_control_regs_from_reset cza_ct_control_regs_mutant_from_reset miter
+hierarchy -top miter
+techmap -map @PROOFS@/equiv_assert.il t:$equiv
+opt -fast
+opt_clean
