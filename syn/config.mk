@@ -73,11 +73,12 @@ endif
 # pieces of the command processor and the update engine, each at shipped parameters. the die
 # edge holds about ten pin slots per micron, so the pin-heavy ones get a core sized for their
 # ports (cleanup 7,211 port bits on 8,209 cells, bank channel 7,590 on 14,711, CAM lookup 1,484
-# on 4,742, command decode 1,472, whose pins did not fit at 7 percent). the router's memory grows
-# with the die, and the bank channel's 274 um die at 2 percent ran out of memory at 23.5 GB, so
-# these cores are no larger than their pins need
+# on 4,742, command decode 1,472, whose pins did not fit at 7 percent, cleanup at 3 percent with a
+# 627 um die perimeter against 692 um needed). the router's memory grows with the die, and the
+# bank channel's 274 um die at 2 percent ran out of memory at 23.5 GB, so these cores are no
+# larger than their pins need
 ifeq ($(DESIGN_NAME),cza_cleanup)
-export CORE_UTILIZATION = 3
+export CORE_UTILIZATION = 2.4
 endif
 ifeq ($(DESIGN_NAME),cza_bank_channel)
 export CORE_UTILIZATION = 4
