@@ -670,24 +670,31 @@ cycle, and each way does one read or one write per cycle. The bank applies packe
 row pairs, command operations and the micro-operations of a relocation in issue order, and
 every operation sees the effects of the operations issued before it.
 
-==========================  ==============================================================
-file                        contents
-==========================  ==============================================================
-``cza_ct_bank.sv``          connection of the pieces below
-``cza_ct_bank_issue.sv``    operation choice, row hazards, forwarding, result and event
-                            room
-``cza_ct_bank_read.sv``     way RAMs and their port multiplexers, key compare, update
-                            stage rows, initialisation walk
-``cza_ct_bank_forward.sv``  row forwarding of one way from the operation one or two ahead
-``cza_ct_bank_stages.sv``   C, U and W stage registers and the replay after a relocation
-``cza_ct_bank_retire.sv``   result, response and counter outputs, occupancy
-``cza_ct_bank_update.sv``   update stage: TCP update, creation, deletion, scan expiry,
-                            commands
-``cza_ct_relocate.sv``      relocation search and moves
-``cza_ct_room_flags.sv``    has-room flags, one per row of each way
-``cza_ct_bank_events.sv``   expiry batch of a scan row pair and the bank event queue
-``cza_ct_bank_pkg.sv``      operation descriptor and row helpers
-==========================  ==============================================================
+===============================  ==============================================================
+file                             contents
+===============================  ==============================================================
+``cza_ct_bank.sv``               connection of the pieces below
+``cza_ct_bank_issue.sv``         operation choice, row hazards, forwarding, result and event
+                                 room
+``cza_ct_bank_read.sv``          way RAMs and their port multiplexers, key compare, update
+                                 stage rows, initialisation walk
+``cza_ct_bank_forward.sv``       row forwarding of one way from the operation one or two ahead
+``cza_ct_bank_stages.sv``        C, U and W stage registers and the replay after a relocation
+``cza_ct_bank_retire.sv``        result, response and counter outputs, occupancy
+``cza_ct_bank_update.sv``        update stage: TCP update, creation, deletion, scan expiry,
+                                 commands
+``cza_ct_relocate.sv``           connection of the relocation pieces below
+``cza_ct_relocate_steps.sv``     relocation steps, path registers, RAM use and events
+``cza_ct_relocate_search.sv``    has-room tests of the residents, search and probes of the
+                                 second- and third-level entries
+``cza_ct_relocate_resident.sv``  move of the resident with its expiry and flush tests, near row
+``cza_ct_relocate_levels.sv``    moves of the second- and third-level entries with their
+                                 expiry and flush tests, third-level row
+``cza_ct_relocate_far.sv``       far row of one way
+``cza_ct_room_flags.sv``         has-room flags, one per row of each way
+``cza_ct_bank_events.sv``        expiry batch of a scan row pair and the bank event queue
+``cza_ct_bank_pkg.sv``           operation descriptor and row helpers
+===============================  ==============================================================
 
 Pipeline
 --------

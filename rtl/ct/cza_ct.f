@@ -11,6 +11,11 @@ rtl/ct/cza_ct_dispatch.sv
 rtl/ct/cza_ct_tcp.sv
 rtl/ct/cza_ct_room_flags.sv
 rtl/ct/cza_ct_bank_issue.sv
+rtl/ct/cza_ct_relocate_search.sv
+rtl/ct/cza_ct_relocate_steps.sv
+rtl/ct/cza_ct_relocate_resident.sv
+rtl/ct/cza_ct_relocate_levels.sv
+rtl/ct/cza_ct_relocate_far.sv
 rtl/ct/cza_ct_relocate.sv
 rtl/ct/cza_ct_bank_update.sv
 rtl/ct/cza_ct_bank_events.sv

@@ -48,6 +48,29 @@ package cza_ct_bank_pkg;
     logic [SLOT_W-1:0] slot;
   } cza_ct_location_t;
 
+  // relocation steps
+  typedef enum logic [3:0] {
+    STEP_IDLE = 4'd0,
+    STEP_FLAGS = 4'd1,
+    STEP_SEARCH = 4'd2,
+    STEP_CHOOSE = 4'd3,
+    STEP_DEEP = 4'd4,
+    STEP_PICK = 4'd5,
+    STEP_PATH = 4'd6,
+    STEP_FETCH = 4'd7,
+    STEP_PLACE = 4'd8,
+    STEP_NEAR = 4'd9,
+    STEP_FAR = 4'd10
+  } cza_ct_relocate_step_e;
+
+  // the fields of an entry that its event carries
+  typedef struct packed {
+    cza_ct_key_t key;
+    logic orientation;
+    cza_ct_state_e state;
+    logic [MARK_W-1:0] mark;
+  } cza_ct_event_entry_t;
+
   // helper functions take whole structs and use only some fields
   /* verilator lint_off UNUSEDSIGNAL */
 
@@ -105,6 +128,11 @@ package cza_ct_bank_pkg;
 
   function automatic logic ct_flush_match(input cza_ct_entry_t entry, input cza_ct_flush_t flush);
     return entry.valid && flush.active && (!flush.zone_only || entry.key.zone == flush.zone);
+  endfunction
+
+  function automatic cza_ct_event_entry_t ct_event_entry(input cza_ct_entry_t entry);
+    return '{key: entry.key, orientation: entry.orientation, state: entry.state,
+             mark: entry.mark};
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */
