@@ -804,10 +804,44 @@ fails the run.
 A row listed in ``dv/ct/mutants/equivalent.txt`` is proved equivalent to the unchanged
 design instead of being run against a test. ``bash dv/ct/mutants/prove.sh ID`` applies the
 row to a copy (or takes the runner's copy), builds a wrapper for both designs from the
-unit's own port list and its template in ``dv/ct/mutants/proofs/``, and runs eqy with the
-row's configuration. The wrapper holds both designs in reset in the first cycle. The row
-counts as proved only when the proof passes in that run, and a failed or undecided proof
-fails the run.
+unit's own port list and its template in ``dv/ct/mutants/proofs/``, and runs the row's
+configuration. The wrapper holds both designs in reset in the first cycle. The row counts as
+proved only when the proof passes in that run, and a failed or undecided proof fails the run.
+
+M07 and M26 are proved with eqy. M05 and M18 are proved with a SymbiYosys miter of the row's
+unit alone, because eqy from reset did not finish within the mutant stage's budget on either
+unit. The original unit and the mutated one, with its modules renamed, each sit in a copy of
+the wrapper, and both are flattened. Yosys (``equiv_make``) merges every signal that has the
+same name on both sides, so the mutated unit's logic reads the original's nets, and an
+assertion checks that every value the mutated unit computes for such a signal equals the
+original's. The signals listed in the row's ``ID_unmatched.txt`` keep a copy on each side.
+Logic that is identical on both sides then folds into one, which also gives each register
+without reset a single power-up value, so the proof covers every power-up state that both
+designs share. Every port of the wrapper is compared, and k-induction from reset proves the
+assertions for every reachable state. The mutated copy may differ from the unchanged tree
+only in the unit's modules, because the miter reads the packages of the unchanged tree.
+
+=====  ====================  ==========================  ================================  ===========
+row    unit                  own copy on each side       strengthening and premise         engine
+=====  ====================  ==========================  ================================  ===========
+M05    relocation, with its  the second-level flag, the  the two second-level flags are    bitwuzla,
+       pieces                tests and keep bit derived  equal from the path step to the   depth 1
+                             from it, and the far rows   far step. The far rows are
+                                                         compared only with
+                                                         ``far_load_o`` high, the only
+                                                         cycle in which the bank's read
+                                                         stage loads them
+M18    control registers     ``idle_q``, ``state_word``  none, because the idle flag is    yices,
+                                                         written at every clock edge out   depth 4
+                                                         of reset
+=====  ====================  ==========================  ================================  ===========
+
+Both proofs run at the shipped configuration, the relocation unit at bank index 0. The bank
+index enters the relocation unit only as a constant field of the handle and the event, equal
+on both sides. M05 took 131 CPU seconds and M18 about one. On a copy where the flag is also
+changed where it can be seen (M05 with the flag also set in the flags step, M18 with the
+idle flag also ignoring the initialisation walk), ``prove.sh`` reports neither row as
+proved: M18 gives a counterexample, and M05 fails its induction step.
 
 The slot checker (``dv/ct/tb/cza_ct_slot_checks.sv``) is bound into the issue unit of every
 bank of the top-level testbench and checks the rules of the specification (Bank engine,
@@ -831,7 +865,7 @@ assertion                 rule
                           flight
 ========================  ====================================================================
 
-Every row is killed, proved or waived.
+Every row is killed or proved, and no row is waived.
 
 =====================================  ==========================================================
 rows                                   verdict
@@ -849,7 +883,7 @@ M10, M12, M13, M15, M21, M24, M29      killed by the bank unit testbench
 M07                                    proved, with the slot's inputs held quiet for the first
                                        64 cycles after reset as ``quiet_after_reset_a`` checks
 M18, M26                               proved
-M05                                    waived as equivalent, see ``waived.txt``
+M05                                    proved, with the far rows compared only in the place cycle
 =====================================  ==========================================================
 
 Netlist checks

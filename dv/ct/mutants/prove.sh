@@ -43,15 +43,26 @@ if [ "$tool" = eqy ]; then
   done
 else
   # the miter reads the packages of the unchanged tree, so the copy may differ only in the
-  # unit, which is renamed to sit beside the original
-  changed=$(diff -rq "$root/rtl" "$tree/rtl" | awk '{print $2}' | sed "s|^$root/||" \
-    | paste -sd ' ' || true)
-  if [ "$changed" != "rtl/ct/$unit.sv" ]; then
-    echo "$id NOT PROVED, the copy differs in ${changed:-no file} rather than rtl/ct/$unit.sv alone"
-    exit 1
-  fi
+  # unit's modules (the unit and its submodules, "# modules:" in the config), which are
+  # renamed to sit beside the originals
+  modules=$(sed -n 's/^# modules: *//p' "$config")
+  modules=${modules:-$unit}
+  changed=$(diff -rq "$root/rtl" "$tree/rtl" | awk '{print $2}' | sed "s|^$root/||" || true)
+  for file in $changed; do
+    case " $modules " in
+      *" $(basename "$file" .sv) "*) ;;
+      *) echo "$id NOT PROVED, the copy differs in $file, outside the unit's modules"; exit 1 ;;
+    esac
+  done
+  [ -n "$changed" ] || { echo "$id NOT PROVED, the copy does not differ"; exit 1; }
   gate=$work/gate
-  sed -E "s/^module $unit\b/module ${unit}_mutant/" "$tree/rtl/ct/$unit.sv" >"$gate/$unit.sv"
+  rename=""
+  for module in $modules; do
+    rename="$rename -e s/\\b$module\\b/${module}_mutant/g"
+  done
+  for module in $modules; do
+    sed -E $rename "$tree/rtl/ct/$module.sv" >"$gate/$module.sv"
+  done
   for side in gold gate; do
     name=$unit
     [ "$side" = gold ] || name=${unit}_mutant
