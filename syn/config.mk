@@ -183,3 +183,19 @@ endif
 ifeq ($(DESIGN_NAME),cza_ct_cmd_decode)
 export CORE_UTILIZATION = 9
 endif
+
+# pieces of the flow table's relocation at the shipped build, each core sized for its ports
+# (resident 7,091 port bits on 1,594.7 um2, levels 5,569 on 2,213.7, far rows of one way 3,777
+# on 765.3, steps 2,392 on 407.6); the search, 765 port bits on 1,130.2 um2, keeps the default
+ifeq ($(DESIGN_NAME),cza_ct_relocate_resident)
+export CORE_UTILIZATION = 4
+endif
+ifeq ($(DESIGN_NAME),cza_ct_relocate_levels)
+export CORE_UTILIZATION = 9
+endif
+ifeq ($(DESIGN_NAME),cza_ct_relocate_far)
+export CORE_UTILIZATION = 7
+endif
+ifeq ($(DESIGN_NAME),cza_ct_relocate_steps)
+export CORE_UTILIZATION = 10
+endif
