@@ -301,8 +301,8 @@ module cza_ct_bank_latency_harness
   int unsigned step_cycle;
 
   assign step = dut.u_relocate.step;
-  assign search_index = dut.u_relocate.index;
-  assign probe = dut.u_relocate.probe;
+  assign search_index = dut.u_relocate.u_search.index;
+  assign probe = dut.u_relocate.u_search.probe;
   assign second = dut.u_relocate.second;
   assign third = dut.u_relocate.third;
 
