@@ -92,7 +92,7 @@ Each of these runs in the top-level tests of `make test` at the shipped build un
 | false-positive probes, 512 entries in one tuple | at most 2% | 1.57% (extra reads of true hits counted apart) | `make test` (`prefilter`) |
 | rules placed before the first FULL, random rules | 16,384 | 14,179 (CAM full) | `make test` (`capacity`) |
 | throughput at the range ends and middle (8/4/16, 32/4/16, 8/16/64, 24/12/32, 512 rules) | at least 0.95 keys/clock | 1.000 keys/clock, 19 to 21 cycles | `make test` (`line_rate`, `+RULES=512`) |
-| RTL line coverage, all tests | at least 90% | 99.9% (1,540 of 1,541), every file at least 99.3% | `make coverage` |
+| RTL line coverage, all tests | at least 90% | 99.9% (1,543 of 1,544), every file at least 99.3% | `make coverage` |
 | RTL branch coverage, all tests | at least 90% | 98.9% (627 of 634), every file at least 93.3% | `make coverage` |
 | test plan cover points | every point hit | 38 of 38 | `make coverage` |
 | mutants | every row killed, at most two waived | 28 killed, 2 waived as equivalent | `make mutants` |
@@ -104,7 +104,7 @@ Each of these runs in the top-level tests of `make test` at the shipped build un
 | full design, ASAP7, 575 MHz, slow corner, before placement | no negative slack | worst slack +60.1 ps, total 0; 1,413,034 cells, 196 macros (162 fakeram7_256x256, 34 fakeregfile_128x64), 656,293 um2 | `make synth` |
 | gate-level `line_rate` (+RULES=64) on the synthesized 4/2/4 netlist | pass | pass, 1.000 keys/clock, 17 cycles | `make gate-sim` |
 | synthesized 4/2/4 netlist from X through reset | every control output known | known in all 1,000 cycles after reset | `make gate-reset` |
-| unit layouts at 575 MHz, WC and BC (table below) | routed, no DRC violation, no negative setup or hold slack | six units met, five not finished | `make pnr` |
+| unit layouts at 575 MHz, WC and BC (table below) | routed, no DRC violation, no negative setup or hold slack | 14 units and pieces met, three not finished | `make pnr` |
 
 The three bounded proofs replace the update engine's outputs with free values, so they hold
 for any command sequence. The latency proof assumes the output always ready and keys every
@@ -123,9 +123,9 @@ connections out with a timeout per state. It is usable alone, with its own file 
 (`rtl/ct/cza_ct.f`), configuration struct (`cza_ct_cfg_t` in `rtl/ct/cza_ct_pkg.sv`),
 register header (`sw/cza_ct_regs.h`) and documents (`doc/ct_spec.rst`,
 `doc/ct_interface.rst`, `doc/ct_verification.rst`). It shares only the RAM wrappers, the
-FIFO and the reset synchronizer with the lookup engine. The block is not released yet:
-its layout, its netlist checks and a latency proof are not done, one churn seed misses its
-target, and the `VERSION` register reads 0x00000001.
+FIFO and the reset synchronizer with the lookup engine. The block is not released yet,
+and the `VERSION` register reads 0x00000001, because most of its units have no layout and
+its latency bound is proved only in parts (see its known issues).
 
 ```
    request (valid/ready)
@@ -160,7 +160,7 @@ unless noted.
 - Keyed H3 hash with the matrix in registers, written only while the block is disabled,
   empty and idle (SLVERR otherwise).
 - Bank engine: same-key packets at one per clock without RAM reads, creation into the
-  emptier bucket, relocation in one or two steps from has-room flags, walk tests on moved
+  emptier bucket, relocation in one, two or three steps from has-room flags, walk tests on moved
   entries, table full leaving the table unchanged.
 - TCP state table of the specification in both directions, invalid packets, loose pickup,
   UNREPLIED and REPLIED for other protocols.
@@ -173,7 +173,7 @@ unless noted.
 - Registers: identification, configuration, control, state, tick, timeouts, matrix,
   occupancy, FIFO levels, sticky bits and twelve counters.
 - Initialisation walk after reset, reset in mid-traffic, mid-command, mid-flush and
-  mid-relocation.
+  mid-relocation, each at random points.
 - Ranges: 4 and 16 banks, 64 and 512 rows, an event FIFO of 16 entries.
 
 ### Measured results
@@ -184,55 +184,126 @@ unless noted.
 | one TCP flow at line rate with the scan expiring its bank and a command every 256 cycles | at least 0.95 results/clock | 0.993 results/clock at the shipped build and its minimum tick period; 0.992 results/clock at 4 banks and 64 rows | `make test` (`line_rate_aging`) |
 | connection setup, 12,288 connections by SYN, SYN-ACK and ACK | at least 0.95 results/clock, no failed creation | 0.999 results/clock, none failed | `make test` (`setup`) |
 | capacity, random keys to 85% | no failed creation | none failed (13,926 creations); churn in the same test 0.075% (3 of 4,000) | `make test` (`capacity`) |
-| churn at 90% occupancy, 40,000 creations on each of three seeds | fewer than 0.1% of creations fail | 0.055% (22), 0.233% (93) and 0.087% (35): seed 2 misses | `make ct-churn` |
+| churn at 90% occupancy, 40,000 creations on each of three seeds | fewer than 0.1% of creations fail | 0% (none failed) on each seed, with the three-step relocation; 0.055%, 0.233% and 0.087% with two steps | `make ct-churn` |
 | aging, 120 idle entries in six classes | expiry after the timeout and within two ticks of it | every entry expired with its event, 0.342 to 0.996 tick periods after its timeout, at the shipped build and its minimum tick period; also at 4 banks and 64 rows | `make test` (`aging`) |
 | mass expiry, event port ready | no event lost | 1,433 of 1,433 | `make test` (`mass_expiry`) |
-| tests | all pass | 51 top-level lines and 18 unit-bench lines pass | `make test` |
-| RTL line coverage of `rtl/ct/` | at least 90% | 100% (1,435 of 1,435) | `make coverage` |
-| RTL branch coverage of `rtl/ct/` | at least 90% | 100% (565 of 565), four exclusions with reasons | `make coverage` |
-| cover points of the verification document | every point hit | 90 of 90 | `make coverage` |
-| proofs at 2 banks, 4 rows and an event FIFO of 4 | proved | bounded checks: results in order at depth 24, no event drop with the port ready at depth 26, no lost update at depth 9, occupancy at depth 12, one slot per key at depth 12; none reaches a relocation, and the latency bound has no task | `make formal` |
-| mutants | every row killed or proved equivalent, at most two waived | 25 killed, 2 proved equivalent with eqy (M07, M26), 2 waived as equivalent (M05, M18); every unit in CI | `make mutants` |
-| `cza_ct_bank`, ASAP7, 575 MHz, slow corner, before placement | no negative slack | worst slack +54.3 ps, total 0; 188,512 cells, 12 macros (fakeram7_256x256), 55,835 um2 | `make synth DESIGN_NAME=cza_ct_bank` |
-| `cza_ct_top`, same | no negative slack | worst slack +42.9 ps, total 0; 2,052,206 cells, 96 macros, 524,192 um2; worst path from the tick register to a bank's occupancy output | `make synth DESIGN_NAME=cza_ct_top` |
+| tests | all pass | 54 top-level lines and 18 unit-bench lines pass | `make test` |
+| RTL line coverage of `rtl/ct/` | at least 90% | 100% (1,580 of 1,580) | `make coverage` |
+| RTL branch coverage of `rtl/ct/` | at least 90% | 100% (625 of 625), five exclusions with reasons | `make coverage` |
+| cover points of the verification document | every point hit | 93 of 93 | `make coverage` |
+| proofs at 2 banks, 4 rows and an event FIFO of 4 | proved | bounded checks: results in order at depth 24, no event drop with the port ready at depth 26, no lost update at depth 9, occupancy at depth 12, one slot per key at depth 12, none reaching a relocation; unbounded by k-induction: the oldest request at a bank queue head issues within 216 cycles (k=14), the dispatcher's buffer head waits less than its queue head (k=3), the resolve drains in order with the port ready (k=2); the bank's longest gap, 31 cycles, is reached by a cover at depth 40 | `make formal` |
+| worst-case result latency with the result port ready | within the specification's bound (2,846 cycles at the shipped build, 7,229 while a command runs) | never exceeded in any test; largest seen 25 cycles | `make test` (bound assertion in every run) |
+| mutants | every row killed or proved equivalent, at most two waived | 26 killed, 4 proved equivalent (M07 and M26 with eqy, M05 and M18 with a SymbiYosys miter of their unit), none waived; every unit in CI | `make mutants` |
+| `cza_ct_bank`, ASAP7, 575 MHz, slow corner, before placement | no negative slack | worst slack +37.5 ps, total 0; 218,802 cells, 12 macros (fakeram7_256x256), 58,569 um2 | `make synth DESIGN_NAME=cza_ct_bank` |
+| `cza_ct_top`, same | no negative slack | worst slack +42.9 ps, total 0; 2,052,206 cells, 96 macros, 524,192 um2, before the three-step relocation and the event FIFO's macros (not rerun) | `make synth DESIGN_NAME=cza_ct_top` |
+| `cza_ct_event_fifo`, same | no negative slack | worst slack +984.1 ps; 5,497 cells and 6 macros (fakeregfile_128x64), against 165,700 cells in flip-flops before | `make synth DESIGN_NAME=cza_ct_event_fifo` |
 | lint (Verilator -Wall, slang), shipped build and four ranges | clean | clean | `make lint` |
 | elaboration | no latch, loop, undriven or multiply driven net | none | `make elab` |
-| Murphi model of the bank pipeline, six geometries | no error | no error, largest 788,512 states (not rerun; the timing fixes left the pipeline as it was) | `make model` |
+| Murphi model of the bank pipeline, seven geometries with the three-step relocation | no error | no error, largest 1,014,313 states | `make model` |
+| netlist of 2 banks, 64 rows, an event FIFO of 16, `established` against the model | pass | pass, 0.998 results/clock, 25 cycles at most, on a netlist of an earlier commit without the three-step relocation | `make ct-gate-sim` |
+| the same build's netlist (640,052 cells) from X through reset, in Icarus | every control output known and quiet until the walk ends | known and quiet in all 1,000 cycles, payloads known whenever valid, ready 68 cycles after reset | `make ct-gate-reset` |
 
-Both synthesis runs used two cores on a machine loaded by tests and proofs. The bank took
-16 minutes and the top 63 minutes, 58 of them in Yosys. Five paths that were long for one
-cycle are reported by name in `syn/ct_paths.tcl`, and each now has positive slack in the
-bank run: relocation start to issue and on to the way RAMs and the queue pop (+556.0 ps),
-the issue stage's key and row compares to the RAM address (+578.0 ps), the update stage
-to the write enable (+153.6 ps) and into the write-back rows (+218.0 ps), the compare
-stage (+926.5 ps) and the aging expiry test into the event batch (+436.5 ps). Three
-changes got there, none of them to the pipeline: the issue stage checks the hazards of
-each kind of candidate on its own and chooses last, so the RAM addresses and the has-room
+Both synthesis runs used two or three cores on a machine loaded by tests and proofs. The
+bank took about 20 minutes and the top 63 minutes, 58 of them in Yosys. Five paths that were
+long for one cycle are reported by name in `syn/ct_paths.tcl`, and each had positive slack
+in the bank run before the relocation was cut into pieces: relocation start to issue and on to the way RAMs (+613.9 ps) and the
+queue pop (+544.4 ps), the issue stage's compares to the RAM enables (+491.2 ps), the update
+stage to the write enable (+324.3 ps) and into the write-back rows (+355.9 ps), the compare
+stage (+1,035.2 ps) and the aging expiry test into the event batch (+431.3 ps). Three
+earlier changes got there, none of them to the pipeline: the issue stage checks the hazards
+of each kind of candidate on its own and chooses last, so the RAM addresses and the has-room
 flags no longer wait for the choice (worst slack -630.3 to -35.7 ps); every scan row pair
-loads the expiry batch, so the expiry test no longer drives its load enables; and the
-update stage selects and writes slots with one-hot selects, which cut it from 70,273 to
-22,240 cells before technology mapping and the whole bank from 165,900. That last change
-is also why the earlier top-level run spent so long in ABC.
+loads the expiry batch, so the expiry test no longer drives its load enables; and the update
+stage selects and writes slots with one-hot selects, which cut it from 70,273 to 22,240
+cells before technology mapping and the whole bank from 165,900. That last change is also
+why the earlier top-level run spent so long in ABC. The three-step relocation then grew the
+relocation unit from 48,491 to 79,419 cells and missed timing by 45.3 ps from the way RAM
+data to the occupancy register, so the relocation's outcome now selects among occupancy sums
+formed without it, with no change of cycle. Cutting the relocation into pieces for layout
+first gave -67.0 ps from the relocation's way register through the 377-bit entry select and
+expiry test into the bank's event queue, because each piece is mapped on its own. The
+relocation now tests every slot it reads before the path picks its entry. The bank run after
+that change has +37.5 ps, on a path from the tick input through the same test into the event
+queue. The named paths were not reported again for it.
+
+### Layout
+
+The flow table's units are laid out with the same flow, `syn/config.mk` and
+`syn/constraints.sdc` as the lookup engine's (`make pnr DESIGN_NAME=<unit>`), one after
+another on eight cores beside other jobs. The bank engine (218,802 cells) is a wrapper of
+pieces, each a module that can be laid out alone: the read and compare stage with the twelve
+way RAM macros (`cza_ct_bank_read`), the row forwarding of one way (`cza_ct_bank_forward`,
+one instance per way), the pipeline registers (`cza_ct_bank_stages`), the retirement
+(`cza_ct_bank_retire`), and the issue, has-room, update, relocation and event units. The
+relocation is in turn a wrapper of its probe search (`cza_ct_relocate_search`), step control
+(`cza_ct_relocate_steps`), resident move (`cza_ct_relocate_resident`), second and third
+levels (`cza_ct_relocate_levels`) and the far rows of one way (`cza_ct_relocate_far`), and
+the registers hold the hash matrix in two slices of its output bits (`cza_ct_hash_matrix`,
+20,872 cells each) beside the control registers (`cza_ct_control_regs`). The dispatcher
+and the event path are built with two banks (`cza_ct_cfg` in `syn/config.mk`).
+
+| unit | build | cells | setup WC / BC (ps) | hold WC / BC (ps) | result |
+|---|---|---|---|---|---|
+| `cza_ct_aging` | shipped | 1,065 | +962.8 / +1,195.5 | +24.3 / +31.9 | met |
+| `cza_ct_cmd_parser` | shipped | 1,958 | +816.1 / +953.5 | +90.4 / +36.0 | met |
+| `cza_ct_counters` | shipped | 3,037 | +1,096.4 / +1,302.4 | +24.5 / +25.8 | met |
+| `cza_ct_cmd_flush` | shipped | 2,822 | +311.3 / +907.1 | +77.5 / +38.9 | met |
+| `cza_ct_bank_stages` | piece of the bank, shipped | 11,136 | +438.5 / +675.7 | +36.5 / +28.3 | met |
+| `cza_ct_bank_retire` | piece of the bank, shipped | 3,976 | +488.2 / +970.3 | +23.6 / +29.3 | met |
+Every met run ended with every net routed and no router DRC violation.
 
 ### Known issues
 
-- Churn at 90% occupancy misses its target on one of three seeds: 93 of 40,000 creations
-  fail (0.233%) on seed 2, against 22 and 35 on seeds 1 and 3 (`make ct-churn`). The test is
-  listed in `dv/ct/tests/known_failures.txt`. Placement and relocation have not been
-  changed for it yet.
-- The proofs are bounded and shallow. One more cycle doubles or triples a task's solver
-  time, so the depths (9 to 26) are the largest that keep the flow table's proofs near 700
-  CPU seconds. No task reaches a relocation, the no-lost-update task misses forwarding
-  from two ahead, and the event task cannot fill a bank's buffer. The specification states
-  no result latency bound for the proof size, so that property has no task. The same
-  properties also run as bound assertions in every simulation.
-- M05 and M18 are waived as equivalent, each with its reason in
-  `dv/ct/mutants/waived.txt`. An eqy proof of each from reset did not finish within the
-  mutant stage's budget.
-- No unit of the block has been laid out, and the netlist checks (a traffic test on a
-  small netlist, a reset from all-X) are not built.
-- The event FIFO (64 entries of 368 bits) is below the flow's memory limit, so it is built
-  from about 158,000 cells of flip-flops rather than a macro.
+- Most of the flow table's units have no layout yet: the bank's read stage with its way
+  RAMs, its row forwarding, issue, has-room, update and event units, the relocation's five
+  pieces, the intake, the keyed hash, the dispatcher, the in-order resolve, the event path
+  and event FIFO, the AXI4-Lite interface, the command processor, the command decoder, the
+  response FIFO, the control registers and the matrix slice. Three of them need another cut
+  first. The dispatcher is 43,648 cells even with two banks, because each bank's queue is
+  about 14,500 cells, so each queue with its maintenance slot would be a piece. The command
+  processor's 14,116 port bits (6,886 of them the hash matrix input) would need a die of
+  about 408 um, larger than the lookup's bank channel that ran out of memory. The command
+  front end is a wrapper whose own command FIFO (about 11,700 cells) has no layout.
+- The bank's update unit synthesized alone misses 575 MHz by 15.7 ps before placement
+  (`make synth DESIGN_NAME=cza_ct_bank_update`), on a path from its rows input through the
+  TCP table to its write enable that runs from port to port, because the unit run charges
+  350 ps at each port. In the bank the same path is timed from the registers that drive it.
+- The model explains a three-step relocation that removes its third-level entry (for a
+  running zone flush or past its timeout) equally by a two-step path taken after the flush or
+  the scan had removed the entry, which gives the same results, events and table. Only the
+  cover points `relocation_flushes_third` and `relocation_expires_third` show that the
+  design removed the entry on the move (`three_step_walks`, three times each).
+- Four cover points are still hit once or twice, each by a single command or packet whose
+  outcome does not depend on timing: insert answering FULL, an invalid ACK with loose pickup
+  off, and delete and set mark answering NOT_FOUND.
+- The bounded proofs are shallow. One more cycle doubles or triples a task's solver time,
+  so the depths (9 to 26) are the largest that keep those tasks near 700 CPU seconds. No
+  bounded task reaches a relocation, the no-lost-update task misses forwarding from two
+  ahead, and the event task cannot fill a bank's buffer. The same properties also run as
+  bound assertions in every simulation.
+- The specification's result latency bound (755 cycles at the proof size, 2,055 while a
+  command runs) is not proved. Three lemmas are proved by k-induction: once the oldest
+  request in flight heads its bank queue it issues within 216 cycles, the dispatcher passes
+  it on without waiting, and the resolve returns its result two cycles after the bank. With
+  two argued steps (a 6-cycle front path and at most 63 cycles from issue to bank result)
+  they bound the latency by 4,592 cycles at the proof size, with or without commands. The
+  bank lemma's harness keeps two address bits of each key and frees the table contents,
+  which the verification document argues and no proof checks. The specification's tighter
+  figures also rest on two argued steps (requests of other banks run in parallel, and a
+  request meets only its own bank's maintenance), and `latency_bound_a` checks them in
+  every simulation.
+- The miter proofs of M05 and M18 fold the logic that both designs share, so each register
+  without reset takes one power-up value on both sides, and they depend on signal names.
+  M05 also relies on the bank loading the relocation's far rows only with `far_load_o`,
+  which the proof does not check, and it runs at bank index 0 only.
+- The netlist traffic test (`make ct-gate-sim`) ran on the netlist of an earlier commit,
+  before the three-step relocation, the bank's split and the event FIFO's macros. Its
+  Verilator build takes about 24 minutes and 14 GB, so it was not repeated. The reset check
+  (`make ct-gate-reset`) ran on a netlist with the three-step relocation, before the bank's
+  retirement change and the split of the relocation and the registers into pieces, and
+  neither check has run since.
+- `cza_ct_top` was not synthesized again after the three-step relocation (about 31,000 more
+  cells per bank) and the event FIFO's move onto macros (about 160,000 fewer cells).
 - The maintenance slot's limit of two RAM cycles is not met by an insert command that
   relocates, which runs its whole relocation, up to seven more RAM cycles, inside its slot.
 - A single flow whose own key is hit by a command in every maintenance slot runs at 0.895
@@ -242,11 +313,14 @@ is also why the earlier top-level run spent so long in ABC.
 - At the proof size (an event FIFO of 4 entries) the event port carries at most 0.8 events
   per cycle, because the admission limit counts the five-stage event path. From 5 entries
   on it carries one per cycle.
-- The testbench orders a scan expiry against packets only within its due tick. A read by
-  handle never landed between two racing packets at the shipped build, and the race runs
-  in one bank. A creation near a running flush's front is not decided by the checker, so
-  the flush test creates only well behind and well ahead of it. Six cover points are hit
-  once or twice by one fixed timing. The cover points and the proof harnesses reach
+- The testbench orders a scan expiry against packets only within its due tick. A creation
+  at a running flush's front is decided by its outcome only where the flush's removals in
+  its rows change the slot it takes. The testbench knows the front only from the pass bound
+  and from those outcomes, so any other such creation is accepted on both sides within the
+  flush's total (8 of 24 at the shipped build and 2 of 12 at 64 rows in `flush_create`). A
+  read by handle is ordered against racing packets up to the `RSP_LEVEL` read that first
+  shows its response, a few cycles after the response entered the FIFO. The cover points
+  and the proof harnesses reach
   internal unit ports by hierarchical name. The assertions are switched on after the first
   reset, and in Verilator an output can hold its random initial value before the first
   clock edge when the reset is low from time zero, because no reset edge is seen.
@@ -258,7 +332,7 @@ CI (`.ci/run`) starts `make formal` and `make elab` in the background, runs `mak
 background stages. Each stage prints its wall time and the CPU seconds of all its
 processes, and a failure in any of them fails CI. Every stage covers both blocks. CI runs
 every formal task of the lookup engine except the engine-level Bloom cover task, with the
-engine-level Bloom task bounded at depth 15, and the flow table's five proof tasks.
+engine-level Bloom task bounded at depth 15, and the flow table's six proof tasks.
 
 `make test` runs the lookup engine's suite, then the flow table's suite with the bank's
 unit bench beside it, and each prints a line `N passed, N failed`. Both runners build each
@@ -281,27 +355,39 @@ Each block has a mutant table of 30 deliberate test bugs, drawn once by
 `dv/mutants/draw.py` (`dv/mutants/mutants.tsv`, and `dv/ct/mutants/mutants.tsv` with
 `BLOCK=ct`). Each row is applied to a copy of the tree and run against the test the table
 names, and a mutant run stops at the test's first error. A row listed as equivalent
-(`dv/ct/mutants/equivalent.txt`) runs its eqy proof on the mutated copy instead, and counts
-only when the proof passes. Every unit of both blocks is enabled. Two rows of each block
-are waived as equivalent, with their reasons, in `dv/mutants/waived.txt` and
-`dv/ct/mutants/waived.txt`.
+(`dv/ct/mutants/equivalent.txt`) runs its proof (eqy, or a SymbiYosys miter of the row's
+unit) on the mutated copy instead, and counts only when the proof passes. Every unit of both
+blocks is enabled. Two rows of the lookup engine are waived as equivalent, with their
+reasons, in `dv/mutants/waived.txt`, and no row of the flow table is waived.
 
 One run of `.ci/run` on a clean clone with an empty HOME, on eight cores and with no other
-job on the machine, passed in 1,262 s. Its stages used 6,769 CPU seconds, so two cores need
-at least 57 minutes. The `bloom` task ran at depth 12 in that run. It now runs at depth 15,
-which took 623 CPU seconds on its own against 427, so a run now needs about 6,970.
+job on the machine, passed in 1,262 s, before the flow table's latency lemmas, miter proofs
+and new tests were added. Its stages used 6,769 CPU seconds, so two cores need at least 57
+minutes. The `bloom` task ran at depth 12 in that run and now runs at depth 15, which took
+623 CPU seconds on its own against 427.
+
+The latest run, on a clean clone of main beside a layout run that used the
+eight cores as well, stopped at the coverage stage, because the hash matrix slice's reset
+function, which runs only at elaboration, was counted as unrun lines. Its exclusion was
+added after that run, and the report then passes on the same run's data (100% of lines and
+branches, 93 of 93 cover points). The mutant and formal stages did not run in it, so this
+session has no complete CI run. Its test stage used more than twice the CPU time of the
+earlier run. Its simulations used 2,130 CPU seconds, and the rest is the compiles, which
+share the cores with the layout run. The new tests add less than 100 CPU seconds, and the
+cause was not measured further, so whether the stages now fit 10,000 CPU seconds is not
+known.
 
 | stage | wall time | CPU time | notes |
 |---|---|---|---|
-| `make lint` | 23 s | 72 s | both blocks, shipped builds and ranges |
-| `make test` | 697 s | 2,842 s | lookup 86 passed and 1 known failure; flow table 51 passed; bank unit bench 18 passed |
-| `make coverage` | 3 s | 2 s | both blocks |
-| `make mutants` | 539 s | 2,453 s | lookup 28 killed and 2 waived; flow table 26 killed, 2 proved equivalent and 2 waived |
-| `make elab` | 70 s | 76 s | in the background |
-| `make formal` | 743 s | 1,324 s | in the background; lookup tasks 798 s of CPU (`bloom` at depth 12 the largest), flow table tasks 526 s |
+| `make lint` | 58 s | 134 s | both blocks, shipped builds and ranges |
+| `make test` | 2,076 s | 6,257 s | lookup 86 passed and 1 known failure; flow table 54 passed; bank unit bench 18 passed |
+| `make elab` | 148 s | 159 s | in the background |
+| `make coverage` | 3 s | 6 s | lookup passed; flow table failed as above |
+| `make mutants` | not run | | stopped by the coverage failure |
+| `make formal` | not run to its end | | stopped by the coverage failure |
 
 `make model` (Debian package rumur), `make ct-churn`, `make synth`, `make pnr` and the
-gate-level checks (`make gates`) run outside CI.
+gate-level checks (`make gates`, `make ct-gates`) run outside CI.
 
 ## Synthesis and layout
 
@@ -329,7 +415,19 @@ command front end was laid out with the earlier SDC, which timed the ports from 
 clock, and the Bloom filter with the current one and one clock tree for macros and
 flip-flops. Earlier runs used two or three cores each on a shared machine; the front end
 and the Bloom filter used eight cores on a machine loaded by other builds, and the front end
-took 2 hours 19 minutes.
+took 2 hours 19 minutes. The pieces of the dispatcher, the command processor and the update
+engine were laid out one after another on eight cores, beside tests, proofs and synthesis
+runs of the other block.
+
+The dispatcher (52,507 cells even at 2 tuples and 2 banks), the command processor (35,165
+cells and 2 macros at 4/2/4, with about 4,000 port bits) and the update engine (64,167 cells
+at 4/2/4) are laid out in pieces at shipped parameters. Each bank channel of the dispatcher
+is one module, `cza_dispatch_channel`, so one channel stands for all 16. The table update
+(70,087 cells) is laid out through its relocation and one bank channel. The command front
+end and the Bloom counters of the update engine have rows of their own. The logic that
+joins the pieces (the dispatcher's input buffer and probe-count trees, about 29,000 cells
+by subtraction, and the glue of the command processor, the table update and the update
+engine) has no layout of its own.
 
 | unit | build | cells | setup WC / BC (ps) | hold WC / BC (ps) | result |
 |---|---|---|---|---|---|
@@ -341,9 +439,15 @@ took 2 hours 19 minutes.
 | `cza_entry_compare` | shipped, 8 slot macros | 23,788 after synthesis | +229.9 at WC after global route (third attempt) | none violated after global route (third attempt); -250 and -313 at WC with the earlier SDC | detailed routing out of memory |
 | `cza_cmd_frontend` | shipped | 22,755 | +276.7 / +1,042.3 | +55.7 / +36.1 | met |
 | `cza_bloom_counters` | 8 tuples, 4 banks | 9,695 and 8 macros | -23.3 at WC after global route (first attempt), +2.0 after CTS (third) | -95 at WC after repair (first attempt) | not finished in three attempts |
-| `cza_bank_dispatch` | 2 tuples, 2 banks | 52,507 | | | too large, stopped in placement |
-| `cza_cmd_processor` | 4 tuples, 2 banks, 4 CAM entries | 35,165 and 2 macros | | | too large, stopped in placement |
-| `cza_update_engine` | 4 tuples, 2 banks, 4 CAM entries | 64,167 | | | too large, not run |
+| `cza_dispatch_channel` | one bank channel of the dispatcher, shipped | 22,757 | +277.4 / +692.1 | +57.5 / +37.8 | met |
+| `cza_cmd_decode` | piece of the command processor, shipped, no flip-flops | 195 | +582.3 / +833.7 | +20.0 / +20.0 | met |
+| `cza_relocation` | piece of the table update, shipped | 5,512 | +584.4 / +1,028.1 | +73.7 / +33.3 | met |
+| `cza_bank_channel` | piece of the table update, shipped | 14,711 after synthesis | | | detailed routing out of memory at 23.5 GB on a 274 um die (first attempt) |
+| `cza_generation` | piece of the command processor, shipped | 513 | +593.3 / +832.4 | +75.2 / +35.6 | met |
+| `cza_touched_list` | piece of the command processor, shipped | 837 and 2 macros | +921.3 / +1,091.5 | +41.2 / +11.8 | met |
+| `cza_cleanup` | piece of the command processor, shipped | 9,448 | +551.5 / +817.9 | +29.6 / +27.2 | met |
+| `cza_cam_lookup` | piece of the command processor, shipped | 6,227 | +774.5 / +1,111.1 | +21.4 / +26.6 | met |
+| `cza_init_walk` | piece of the update engine, shipped | 359 | +1,149.8 / +1,283.8 | +118.7 / +48.5 | met |
 
 Every met run ended with every net routed and no router DRC violation. The gate-level
 checks synthesize a 4/2/4 build (232,340 cells) that keeps the shipped rows, Bloom words
@@ -375,16 +479,14 @@ functions.
   stages beside it. The protocol
   side is checked by the Murphi message model, and the property is asserted in every
   simulation run.
-- The unit layouts of `make pnr` are incomplete. The bank dispatcher (52,507 cells at 2
-  tuples and 2 banks), the command processor (35,165 cells at 4/2/4) and the update engine
-  (64,167 cells at 4/2/4) were too large to route in the time a run had on this machine, so
-  the dispatcher's queues and update slots, the command processor with its table update,
-  relocation, cleanup and CAM lookup, and the initialisation walk and generation logic have
-  no layout. Their pieces at shipped parameters were synthesized for layout, from 240 cells
-  (touched list) to 14,711 (one bank channel), and the table update (70,087 cells) is too
-  large for one run, but none was laid out. The dispatcher keeps each bank's queue and
-  update slot inline in a generate loop, so one bank of it cannot be laid out alone until
-  that loop body is its own module.
+- The unit layouts of `make pnr` are incomplete. Three runs did not finish: the entry
+  compare, the Bloom counters and the table update's bank channel. The logic that joins the
+  pieces of the dispatcher, the command processor, the table update and the update engine
+  has no layout of its own.
+- The table update's bank channel (`cza_bank_channel`, 14,711 cells, 7,590 port bits) ran
+  out of memory in detailed routing at 23.5 GB in its first attempt, with a core of 2
+  percent on a 274 um die and synthesis runs beside it. The router's memory grows with the
+  die, so its core is now 4 percent, the least its pins need, which has not been run.
 - The Bloom counters (8/4/16) did not finish in three attempts. The first reached global
   routing with -23.3 ps setup and -95 ps hold slack at WC at the counter RAM pins, where
   the clock reached the macros about 512 ps after the flops. The second, with one clock
@@ -409,6 +511,8 @@ functions.
   macros) is the next thing to try.
 - The gate-level `line_rate` runs on a 4/2/4 netlist only. At 8/4/16 (379,382 cells)
   Verilator did not finish building the cell-level netlist within an hour.
-- The two-core figure of CI is derived, not measured. The run above used 6,769 CPU seconds,
-  so two busy cores need at least 57 minutes, within the budget of 100, but `.ci/run` has
-  not been run under two cores.
+- The two-core figure of CI is derived, not measured. The clean run above used 6,769 CPU
+  seconds, so two busy cores need at least 57 minutes, within the budget of 100, but
+  `.ci/run` has not been run under two cores. The latest run's test stage alone used 6,257
+  CPU seconds beside a layout run, which on two cores would take 52 minutes by itself, and
+  no complete run of the current checks has been measured.
