@@ -250,12 +250,13 @@ and the event path are built with two banks (`cza_ct_cfg` in `syn/config.mk`).
 | `cza_ct_cmd_flush` | shipped | 2,822 | +311.3 / +907.1 | +77.5 / +38.9 | met |
 | `cza_ct_bank_stages` | piece of the bank, shipped | 11,136 | +438.5 / +675.7 | +36.5 / +28.3 | met |
 | `cza_ct_bank_retire` | piece of the bank, shipped | 3,976 | +488.2 / +970.3 | +23.6 / +29.3 | met |
+| `cza_ct_room_flags` | piece of the bank, shipped | 3,840 | +939.0 / +1,167.4 | +98.3 / +34.4 | met |
 Every met run ended with every net routed and no router DRC violation.
 
 ### Known issues
 
 - Most of the flow table's units have no layout yet: the bank's read stage with its way
-  RAMs, its row forwarding, issue, has-room, update and event units, the relocation's five
+  RAMs, its row forwarding, issue, update and event units, the relocation's five
   pieces, the intake, the keyed hash, the dispatcher, the in-order resolve, the event path
   and event FIFO, the AXI4-Lite interface, the command processor, the command decoder, the
   response FIFO, the control registers and the matrix slice. Three of them need another cut
@@ -373,9 +374,13 @@ added after that run, and the report then passes on the same run's data (100% of
 branches, 93 of 93 cover points). The mutant and formal stages did not run in it, so this
 session has no complete CI run. Its test stage used more than twice the CPU time of the
 earlier run. Its simulations used 2,130 CPU seconds, and the rest is the compiles, which
-share the cores with the layout run. The new tests add less than 100 CPU seconds, and the
-cause was not measured further, so whether the stages now fit 10,000 CPU seconds is not
-known.
+share the cores with the layout run. The new tests add less than 100 CPU seconds. Contention
+inflates the CPU figures on this machine: the flow table's default proof list, run on its own
+beside the layout and a mutant run, took 1,307 CPU seconds and passed, against 768 alone
+before, with the same depths and 137 CPU seconds of bounded latency task replaced by 51 of
+lemmas. The cause was not measured further, so whether the stages now fit 10,000 CPU seconds
+is not known. The changed mutant rows (M01, M03, M05, M08, M09, M18) were run on their own
+after the CI run and were all killed or proved.
 
 | stage | wall time | CPU time | notes |
 |---|---|---|---|
