@@ -379,8 +379,9 @@ inflates the CPU figures on this machine: the flow table's default proof list, r
 beside the layout and a mutant run, took 1,307 CPU seconds and passed, against 768 alone
 before, with the same depths and 137 CPU seconds of bounded latency task replaced by 51 of
 lemmas. The cause was not measured further, so whether the stages now fit 10,000 CPU seconds
-is not known. The changed mutant rows (M01, M03, M05, M08, M09, M18) were run on their own
-after the CI run and were all killed or proved.
+is not known. The changed mutant rows (M01, M03, M05, M08, M09, M18) and six rows whose
+tests or units changed (M02, M04, M10, M11, M16, M17) were run on their own after the CI run,
+with their baselines passing, and were all killed or proved.
 
 | stage | wall time | CPU time | notes |
 |---|---|---|---|
