@@ -251,13 +251,14 @@ and the event path are built with two banks (`cza_ct_cfg` in `syn/config.mk`).
 | `cza_ct_bank_stages` | piece of the bank, shipped | 11,136 | +438.5 / +675.7 | +36.5 / +28.3 | met |
 | `cza_ct_bank_retire` | piece of the bank, shipped | 3,976 | +488.2 / +970.3 | +23.6 / +29.3 | met |
 | `cza_ct_room_flags` | piece of the bank, shipped | 3,840 | +939.0 / +1,167.4 | +98.3 / +34.4 | met |
+| `cza_ct_relocate_steps` | piece of the relocation, shipped | 4,853 | +321.6 / +676.4 | +59.9 / +31.4 | met |
 Every met run ended with every net routed and no router DRC violation.
 
 ### Known issues
 
 - Most of the flow table's units have no layout yet: the bank's read stage with its way
-  RAMs, its row forwarding, issue, update and event units, the relocation's five
-  pieces, the intake, the keyed hash, the dispatcher, the in-order resolve, the event path
+  RAMs, its row forwarding, issue, update and event units, four of the
+  relocation's five pieces, the intake, the keyed hash, the dispatcher, the in-order resolve, the event path
   and event FIFO, the AXI4-Lite interface, the command processor, the command decoder, the
   response FIFO, the control registers and the matrix slice. Three of them need another cut
   first. The dispatcher is 43,648 cells even with two banks, because each bank's queue is
