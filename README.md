@@ -372,8 +372,8 @@ The latest run, on a clean clone of main beside a layout run that used the
 eight cores as well, stopped at the coverage stage, because the hash matrix slice's reset
 function, which runs only at elaboration, was counted as unrun lines. Its exclusion was
 added after that run, and the report then passes on the same run's data (100% of lines and
-branches, 93 of 93 cover points). The mutant and formal stages did not run in it, so this
-session has no complete CI run. Its test stage used more than twice the CPU time of the
+branches, 93 of 93 cover points). The mutant and formal stages did not run in it, so no
+complete CI run of the current checks has been made. Its test stage used more than twice the CPU time of the
 earlier run. Its simulations used 2,130 CPU seconds, and the rest is the compiles, which
 share the cores with the layout run. The new tests add less than 100 CPU seconds. Contention
 inflates the CPU figures on this machine: the flow table's default proof list, run on its own
