@@ -44,7 +44,7 @@ if [ "$tool" = eqy ]; then
 else
   # the miter reads the packages of the unchanged tree, so the copy may differ only in the
   # unit's modules (the unit and its submodules, "# modules:" in the config), which are
-  # renamed to sit beside the originals
+  # renamed to sit beside the originals and read through @UNIT_GOLD@ and @UNIT_GATE@
   modules=$(sed -n 's/^# modules: *//p' "$config")
   modules=${modules:-$unit}
   changed=$(diff -rq "$root/rtl" "$tree/rtl" | awk '{print $2}' | sed "s|^$root/||" || true)
@@ -60,8 +60,12 @@ else
   for module in $modules; do
     rename="$rename -e s/\\b$module\\b/${module}_mutant/g"
   done
+  unit_gold=""
+  unit_gate=""
   for module in $modules; do
     sed -E $rename "$tree/rtl/ct/$module.sv" >"$gate/$module.sv"
+    unit_gold="$unit_gold $root/rtl/ct/$module.sv"
+    unit_gate="$unit_gate $gate/$module.sv"
   done
   for side in gold gate; do
     name=$unit
@@ -71,7 +75,8 @@ else
   done
 fi
 sed -e "s|@GOLD@|$root|g" -e "s|@GATE@|$gate|g" -e "s|@WORK@|$work|g" \
-  -e "s|@PROOFS@|$root/$proofs|g" "$config" >"$work/$id.$tool"
+  -e "s|@PROOFS@|$root/$proofs|g" -e "s|@UNIT_GOLD@|${unit_gold:-}|g" \
+  -e "s|@UNIT_GATE@|${unit_gate:-}|g" "$config" >"$work/$id.$tool"
 
 started=$(date +%s)
 status=0

@@ -13,7 +13,7 @@ smtbmc --nopresat bitwuzla
 # is then identical on both sides folds into one, which also gives each register without reset
 # a single power-up value.
 [script]
-read_slang -D SYNTHESIS --allow-hierarchical-const @GOLD@/rtl/ct/cza_ct_pkg.sv @GOLD@/rtl/ct/cza_ct_bank_pkg.sv @GOLD@/rtl/ct/cza_ct_relocate_search.sv @GOLD@/rtl/ct/cza_ct_relocate_steps.sv @GOLD@/rtl/ct/cza_ct_relocate_resident.sv @GOLD@/rtl/ct/cza_ct_relocate_levels.sv @GOLD@/rtl/ct/cza_ct_relocate_far.sv @GOLD@/rtl/ct/cza_ct_relocate.sv @GATE@/cza_ct_relocate_search.sv @GATE@/cza_ct_relocate_steps.sv @GATE@/cza_ct_relocate_resident.sv @GATE@/cza_ct_relocate_levels.sv @GATE@/cza_ct_relocate_far.sv @GATE@/cza_ct_relocate.sv @WORK@/gold/wrapper.sv @WORK@/gate/wrapper.sv --top cza_ct_relocate_from_reset --top cza_ct_relocate_mutant_from_reset
+read_slang -D SYNTHESIS --allow-hierarchical-const @GOLD@/rtl/ct/cza_ct_pkg.sv @GOLD@/rtl/ct/cza_ct_bank_pkg.sv @UNIT_GOLD@ @UNIT_GATE@ @WORK@/gold/wrapper.sv @WORK@/gate/wrapper.sv --top cza_ct_relocate_from_reset --top cza_ct_relocate_mutant_from_reset
 proc
 flatten -nocleanup
 opt_clean

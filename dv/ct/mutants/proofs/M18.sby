@@ -12,7 +12,7 @@ smtbmc yices
 # is then identical on both sides folds into one, which also gives each register without reset
 # a single power-up value.
 [script]
-read_slang -D SYNTHESIS --allow-hierarchical-const @GOLD@/rtl/ct/cza_ct_pkg.sv @GOLD@/rtl/ct/cza_ct_control_regs.sv @GATE@/cza_ct_control_regs.sv @WORK@/gold/wrapper.sv @WORK@/gate/wrapper.sv --top cza_ct_control_regs_from_reset --top cza_ct_control_regs_mutant_from_reset
+read_slang -D SYNTHESIS --allow-hierarchical-const @GOLD@/rtl/ct/cza_ct_pkg.sv @UNIT_GOLD@ @UNIT_GATE@ @WORK@/gold/wrapper.sv @WORK@/gate/wrapper.sv --top cza_ct_control_regs_from_reset --top cza_ct_control_regs_mutant_from_reset
 proc
 opt_clean
 equiv_make -blacklist @PROOFS@/M18_unmatched.txt cza_ct_control_regs_from_reset cza_ct_control_regs_mutant_from_reset miter
