@@ -130,6 +130,29 @@ package cza_ct_bank_pkg;
     return entry.valid && flush.active && (!flush.zone_only || entry.key.zone == flush.zone);
   endfunction
 
+  // every slot of a row pair tested at once
+  function automatic logic [WAYS-1:0][SLOTS-1:0] ct_pair_expired(
+      input cza_ct_pair_t pair, input logic [TICK_W-1:0] tick, input cza_ct_timeouts_t timeouts);
+    logic [WAYS-1:0][SLOTS-1:0] expired;
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      for (int unsigned s = 0; s < SLOTS; s++) begin
+        expired[w][s] = ct_past_timeout(pair[w][s], tick, timeouts);
+      end
+    end
+    return expired;
+  endfunction
+
+  function automatic logic [WAYS-1:0][SLOTS-1:0] ct_pair_flush_match(input cza_ct_pair_t pair,
+                                                                     input cza_ct_flush_t flush);
+    logic [WAYS-1:0][SLOTS-1:0] matched;
+    for (int unsigned w = 0; w < WAYS; w++) begin
+      for (int unsigned s = 0; s < SLOTS; s++) begin
+        matched[w][s] = ct_flush_match(pair[w][s], flush);
+      end
+    end
+    return matched;
+  endfunction
+
   function automatic cza_ct_event_entry_t ct_event_entry(input cza_ct_entry_t entry);
     return '{key: entry.key, orientation: entry.orientation, state: entry.state,
              mark: entry.mark};

@@ -42,14 +42,8 @@ module cza_ct_relocate_levels #(
   // every slot read is tested before the path picks its entries, because testing the 377-bit
   // entries that the way and slot registers select missed 575 MHz by 67.0 ps into the bank's
   // event queue
-  always_comb begin
-    for (int unsigned w = 0; w < WAYS; w++) begin
-      for (int unsigned s = 0; s < SLOTS; s++) begin
-        read_expired[w][s] = ct_past_timeout(read_data_i[w][s], tick_i, timeouts_i);
-        read_matched[w][s] = ct_flush_match(read_data_i[w][s], flush_i);
-      end
-    end
-  end
+  assign read_expired = ct_pair_expired(read_data_i, tick_i, timeouts_i);
+  assign read_matched = ct_pair_flush_match(read_data_i, flush_i);
 
   // second-level entry, moved to the resident's alternate row
   always_comb begin

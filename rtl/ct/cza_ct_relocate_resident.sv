@@ -28,14 +28,8 @@ module cza_ct_relocate_resident (
 
   // every resident is tested before the path picks one, to keep the way and slot registers
   // off the tests
-  always_comb begin
-    for (int unsigned w = 0; w < WAYS; w++) begin
-      for (int unsigned s = 0; s < SLOTS; s++) begin
-        near_expired[w][s] = ct_past_timeout(near_i[w][s], tick_i, timeouts_i);
-        near_matched[w][s] = ct_flush_match(near_i[w][s], flush_i);
-      end
-    end
-  end
+  assign near_expired = ct_pair_expired(near_i, tick_i, timeouts_i);
+  assign near_matched = ct_pair_flush_match(near_i, flush_i);
 
   // the resident moved out of its bucket, unless a running walk removes it
   always_comb begin
