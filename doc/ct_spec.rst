@@ -508,8 +508,10 @@ stages with a fixed latency of two cycles and no backpressure. The key bits are 
 groups of 16 (20 groups, the last one of 9 bits). The first stage registers, for every
 group, the XOR of the matrix words of the group's key bits that are one. The second stage
 registers the XOR of the 20 partial results. A tag (``tag_t``) travels with the key and
-leaves with the hash. The packet path uses the canonical request as the tag, and the command
-processor has its own instance.
+leaves with the hash. The packet path uses the canonical request as the tag. The keys of
+commands go through a second instance with a constant tag (``u_cmd_hash``), which is placed
+in the top beside the packet path's and not in the command processor, so the 6,886 bits of
+the matrix do not become ports of the processor.
 
 The hash bits are turned into the bank and the two rows with ``ct_hash_bank``,
 ``ct_hash_row0`` and ``ct_hash_row1`` between the hash output and the dispatcher input. No
@@ -601,6 +603,20 @@ fields). A flush goes from check to flush.
 
 The processor offers an operation (``maint_valid_o``) to one bank only and holds it until the
 bank takes it (``maint_ready_i``). The bank answers with one ``maint_rsp_valid_i`` pulse.
+
+A key command reaches the command key hash in the top through four ports:
+
+==================  =====  =====  ==========================================================
+port                dir    bits   meaning
+==================  =====  =====  ==========================================================
+``key_valid_o``     out    1      the canonical key is offered, high in the hash state
+``key_o``           out    313    the canonical key (``cza_ct_key_t``)
+``hash_valid_i``    in     1      the hash is valid, two cycles after ``key_valid_o``
+``hash_i``          in     22     the hash of the key
+==================  =====  =====  ==========================================================
+
+In the cycle in which ``hash_valid_i`` is high, the processor takes the bank and both rows
+from ``hash_i`` and moves to issue.
 
 Checks
 ------

@@ -526,8 +526,9 @@ beyond any depth that fits the budget:
   no scan pass runs and that follows a cycle without an advance. The shortest real tick
   period at this size is 1,024 cycles.
 
-The ``order`` task also cuts both hashes and the outputs of the way RAMs. Its checks hold
-for any rows and any table contents, so the RAMs and the hash matrix drop out of the model.
+The ``order`` task also cuts the outputs of both hashes in the top (``u_hash`` and
+``u_cmd_hash``) and of the way RAMs. Its checks hold for any rows and any table contents, so
+the RAMs and the hash matrix drop out of the model.
 
 ``cza_ct_bank_formal_harness`` places one bank (``BANK_INDEX`` 1) with every input free,
 under these rules of its neighbours: every row is below ``rows``, reads and flush row pairs

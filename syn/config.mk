@@ -116,7 +116,7 @@ endif
 
 # flow table units and bank pieces at the shipped build; the pin-heavy ones get a core sized
 # for their ports (bank issue 2,452 port bits, update 7,952, event buffer 3,785, command
-# processor 14,116)
+# processor 7,567)
 ifeq ($(DESIGN_NAME),cza_ct_bank_issue)
 export CORE_UTILIZATION = 8
 endif
@@ -127,7 +127,7 @@ ifeq ($(DESIGN_NAME),cza_ct_bank_events)
 export CORE_UTILIZATION = 30
 endif
 ifeq ($(DESIGN_NAME),cza_ct_cmd_proc)
-export CORE_UTILIZATION = 2.5
+export CORE_UTILIZATION = 4
 endif
 
 # flow table units built smaller, with two banks; every other field is the shipped value

@@ -14,7 +14,10 @@ module cza_ct_cmd_proc
   output logic                             rsp_valid_o,
   output cza_ct_rsp_t                      rsp_o,
   input  logic [ROOM_W-1:0]                rsp_room_i,
-  input  cza_ct_matrix_t                   matrix_i,
+  output logic                             key_valid_o,
+  output cza_ct_key_t                      key_o,
+  input  logic                             hash_valid_i,
+  input  logic [HASH_W-1:0]                hash_i,
   output logic [BANKS-1:0]                 maint_valid_o,
   output cza_ct_maint_req_t [BANKS-1:0]    maint_o,
   input  logic [BANKS-1:0]                 maint_ready_i,
@@ -57,11 +60,6 @@ module cza_ct_cmd_proc
   // key operation
   logic swapped_q;
   cza_ct_key_t key_q;
-  logic hash_valid;
-  logic [HASH_W-1:0] hash;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic hash_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [BANK_W-1:0] bank_q;
   logic [BANKS-1:0] bank_select;
   cza_ct_maint_req_t operation_q;
@@ -159,7 +157,7 @@ module cza_ct_cmd_proc
         PROC_HASH: state <= PROC_HASH_WAIT;
 
         PROC_HASH_WAIT: begin
-          if (hash_valid) begin
+          if (hash_valid_i) begin
             state <= PROC_ISSUE;
           end
         end
@@ -199,7 +197,7 @@ module cza_ct_cmd_proc
     end
   end
 
-  // canonical key and hash
+  // canonical key for the hash
   always_ff @(posedge clk_i) begin
     if (state == PROC_ORDER) begin
       swapped_q <= ct_swapped(request);
@@ -209,19 +207,8 @@ module cza_ct_cmd_proc
     end
   end
 
-  cza_ct_hash #(
-    .tag_t(logic)
-  ) u_hash (
-    .clk_i(clk_i),
-    .rst_ni(rst_ni),
-    .in_valid_i(state == PROC_HASH),
-    .key_i(key_q),
-    .tag_i(1'b0),
-    .matrix_i(matrix_i),
-    .out_valid_o(hash_valid),
-    .hash_o(hash),
-    .tag_o(hash_tag)
-  );
+  assign key_valid_o = (state == PROC_HASH);
+  assign key_o = key_q;
 
   // bank operation
   always_ff @(posedge clk_i) begin
@@ -237,12 +224,12 @@ module cza_ct_cmd_proc
       operation_q.row1 <= command_handle.row;
       bank_q <= command_handle.bank;
     end
-    if ((state == PROC_HASH_WAIT) && hash_valid) begin
+    if ((state == PROC_HASH_WAIT) && hash_valid_i) begin
       operation_q.key <= key_q;
       operation_q.orientation <= swapped_q;
-      operation_q.row0 <= ct_hash_row0(hash, CFG.rows);
-      operation_q.row1 <= ct_hash_row1(hash, CFG.rows);
-      bank_q <= ct_hash_bank(hash, CFG.banks);
+      operation_q.row0 <= ct_hash_row0(hash_i, CFG.rows);
+      operation_q.row1 <= ct_hash_row1(hash_i, CFG.rows);
+      bank_q <= ct_hash_bank(hash_i, CFG.banks);
     end
   end
 
@@ -393,7 +380,7 @@ module cza_ct_cmd_proc
   flush_only_for_flush_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
     flush_busy |-> (state == PROC_FLUSH));
   hash_only_while_waiting_a: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    hash_valid |-> (state == PROC_HASH_WAIT));
+    hash_valid_i |-> (state == PROC_HASH_WAIT));
 `endif
 
 endmodule

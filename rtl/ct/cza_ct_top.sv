@@ -97,6 +97,13 @@ module cza_ct_top
   logic rsp_valid;
   cza_ct_rsp_t rsp;
   logic [RSP_ROOM_W-1:0] rsp_room;
+  logic command_key_valid;
+  cza_ct_key_t command_key;
+  logic command_hash_valid;
+  logic [HASH_W-1:0] command_hash;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic command_hash_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
   cza_ct_flush_t flush;
   logic command_busy;
   logic rsp_pushed;
@@ -177,6 +184,21 @@ module cza_ct_top
     hashed_packet.row0 = ct_hash_row0(hash, CFG.rows);
     hashed_packet.row1 = ct_hash_row1(hash, CFG.rows);
   end
+
+  // command key hash
+  cza_ct_hash #(
+    .tag_t(logic)
+  ) u_cmd_hash (
+    .clk_i(clk_i),
+    .rst_ni(rst_n),
+    .in_valid_i(command_key_valid),
+    .key_i(command_key),
+    .tag_i(1'b0),
+    .matrix_i(matrix),
+    .out_valid_o(command_hash_valid),
+    .hash_o(command_hash),
+    .tag_o(command_hash_tag)
+  );
 
   // dispatcher
   cza_ct_dispatch #(
@@ -307,7 +329,10 @@ module cza_ct_top
     .rsp_valid_o(rsp_valid),
     .rsp_o(rsp),
     .rsp_room_i(rsp_room),
-    .matrix_i(matrix),
+    .key_valid_o(command_key_valid),
+    .key_o(command_key),
+    .hash_valid_i(command_hash_valid),
+    .hash_i(command_hash),
     .maint_valid_o(maint_valid),
     .maint_o(maint),
     .maint_ready_i(maint_ready),

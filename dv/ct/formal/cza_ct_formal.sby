@@ -53,7 +53,7 @@ top: flatten
 top: cutpoint w:dut.cmd_valid w:dut.cmd w:dut.u_aging.tick_q w:dut.u_aging.advance_q
 # the order checks hold for any row and any table contents, so the hashes and the way ram outputs
 # are free values, which leaves the rams and the hash matrix out of the model
-order: cutpoint w:dut.hash w:dut.u_cmd_proc.hash
+order: cutpoint w:dut.hash w:dut.command_hash
 order: cutpoint w:dut.g_bank[0].u_bank.read_data w:dut.g_bank[1].u_bank.read_data
 bank: prep -top cza_ct_bank_formal_harness
 bank: flatten

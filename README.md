@@ -260,12 +260,13 @@ Every met run ended with every net routed and no router DRC violation.
   RAMs, its row forwarding, issue, update and event units, four of the
   relocation's five pieces, the intake, the keyed hash, the dispatcher, the in-order resolve, the event path
   and event FIFO, the AXI4-Lite interface, the command processor, the command decoder, the
-  response FIFO, the control registers and the matrix slice. Three of them need another cut
+  response FIFO, the control registers and the matrix slice. Two of them need another cut
   first. The dispatcher is 43,648 cells even with two banks, because each bank's queue is
   about 14,500 cells, so each queue with its maintenance slot would be a piece. The command
-  processor's 14,116 port bits (6,886 of them the hash matrix input) would need a die of
-  about 408 um, larger than the lookup's bank channel that ran out of memory. The command
-  front end is a wrapper whose own command FIFO (about 11,700 cells) has no layout.
+  front end is a wrapper whose own command FIFO (about 11,700 cells) has no layout. The
+  command processor's key hash is placed in the top, which leaves the processor 7,567 port
+  bits on 15,252 cells (`make synth DESIGN_NAME=cza_ct_cmd_proc`). Its core is set to 4
+  percent, which by the synthesized area is a die of about 223 um, and its layout was not run.
 - The bank's update unit synthesized alone misses 575 MHz by 15.7 ps before placement
   (`make synth DESIGN_NAME=cza_ct_bank_update`), on a path from its rows input through the
   TCP table to its write enable that runs from port to port, because the unit run charges
