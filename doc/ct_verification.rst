@@ -224,6 +224,13 @@ test                     stimulus and checks
                          arrives early in the tick in which the second-level entry is past its
                          timeout: the expiry event carries the second-level entry's own handle, the
                          resident takes that slot and the new key the resident's
+``worst_latency``        bank 0 alone at line rate, in rows laid out so that its creations relocate
+                         in three steps or find no path, first with an insert in every maintenance
+                         slot and a zone flush, then in the scan pass that expires the rest of the
+                         bank, with the event port ready in 5 % of cycles and held between bursts:
+                         every result within the latency bound of the specification for its case (a
+                         command outstanding or not), and the largest latency printed with its
+                         request
 =======================  ============================================================================
 
 The list uses three builds: the shipped configuration, one with 4 banks, 64 rows and an
@@ -232,8 +239,8 @@ The aging tests run in the 64-row build, where the minimum tick period is 16,384
 and ``aging`` and ``line_rate_aging`` run again in the shipped build at its minimum of
 65,536 cycles. The main tests run again in the two range builds. The suite takes about 11
 CPU minutes, builds included. The lines of ``event_order``, ``read_race``, ``flush_create``,
-``second_level_expiry``, ``three_step_walks`` and of the aging tests in the shipped build carry
-their own cycle watchdog (``+WATCHDOG``) of about three times their length.
+``second_level_expiry``, ``three_step_walks``, ``worst_latency`` and of the aging tests in the
+shipped build carry their own cycle watchdog (``+WATCHDOG``) of about three times their length.
 
 ``make ct-churn`` runs the list ``dv/ct/tests/churn.txt`` outside CI. It runs ``capacity``
 in the shipped build with 40,000 delete and create steps at 90 % occupancy (``+CHURN``) on
@@ -738,6 +745,13 @@ next behind a three-step relocation) and the 64-cycle spacing of maintenance iss
 the wait of the oldest request they charge a maintenance operation 5 cycles, or 37 when it
 relocates, which is below the specification's 17 and 45. The specification's bound is
 checked by ``latency_bound_a`` in every simulation (see Assertions in simulation).
+
+``worst_latency`` comes closest to that bound. In both of its builds the worst request waits
+927 cycles behind 15 requests in flight while an insert relocates in three steps in every
+maintenance slot, and 518 cycles in a scan pass with no command, against bounds of 7,229 and
+2,846 cycles. The bound charges ``inflight - 1`` (63) requests to the request's own bank,
+which the bank's queue and the dispatcher's buffer cannot hold at this size (see the
+specification, Latency and throughput, Latency bound).
 
 Two planted faults on copies of the bank, run with the ``latency`` task, show that it can
 fail. With the issue stage held one cycle after every relocation, the base case fails in

@@ -73,6 +73,7 @@ module cza_ct_tb_top #(
     cza_ct_req_t req;
     cza_ct_key_t key;
     longint accepted;
+    int ahead;
   } tb_packet_t;
 
   typedef struct {
@@ -145,6 +146,15 @@ module cza_ct_tb_top #(
     longint measure_cycles = 0;
     longint measure_results = 0;
     longint latency_max = 0;
+
+    // worst latency while the result port has been ready since no request was last in
+    // flight, kept apart for the stretches in which a command was outstanding
+    bit ready_run = 1'b1;
+    bit command_run = 1'b0;
+    longint worst_latency[2] = '{-1, -1};
+    longint worst_taken[2];
+    tb_packet_t worst_packet[2];
+    cza_ct_result_t worst_result[2];
 
     // expiry events with the tick they arrived in, for the aging test
     bit log_expiries = 1'b0;
@@ -346,6 +356,8 @@ module cza_ct_tb_top #(
           vif.event_ready = 1'b0;
           continue;
         end
+        ready_run = inflight.size() == 0 || (ready_run && vif.result_ready);
+        command_run = outstanding.size() > 0 || (command_run && inflight.size() > 0);
         drive_requests();
         sink_results();
         sink_events();
@@ -371,6 +383,7 @@ module cza_ct_tb_top #(
         packet.req = send_queue.pop_front();
         packet.key = m_canonical(packet.req);
         packet.accepted = cycle;
+        packet.ahead = inflight.size();
         inflight.push_back(packet);
         accepted++;
       end
@@ -528,6 +541,12 @@ module cza_ct_tb_top #(
       if (measuring) begin
         measure_results++;
         if (cycle - packet.accepted > latency_max) latency_max = cycle - packet.accepted;
+      end
+      if (ready_run && cycle - packet.accepted > worst_latency[command_run]) begin
+        worst_latency[command_run] = cycle - packet.accepted;
+        worst_taken[command_run] = cycle;
+        worst_packet[command_run] = packet;
+        worst_result[command_run] = result;
       end
       // a command answered while packets of its key were in flight waits for their results;
       // packets accepted after its answer wait behind it until it is checked
@@ -1040,6 +1059,7 @@ module cza_ct_tb_top #(
         "read_race": test_read_race();
         "flush_create": test_flush_create();
         "second_level_expiry": test_second_level_expiry();
+        "worst_latency": test_worst_latency();
         default: run_cover_test();
       endcase
     endtask

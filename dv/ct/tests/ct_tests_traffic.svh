@@ -265,3 +265,209 @@ task test_aging();
   if (expiry_log.size() != id) fail("not every idle entry expired with its event");
   check_counters();
 endtask
+
+// hash matrix that takes the bank from port_lo[3:0], row0 from port_hi[7:0] and row1 from
+// port_hi[15:8]
+function void latency_matrix(ref m_matrix_t matrix);
+  foreach (matrix[i]) matrix[i] = '0;
+  for (int b = 0; b < 8; b++) begin
+    matrix[b] = 22'(1 << (4 + b));
+    matrix[8 + b] = 22'(1 << (13 + b));
+  end
+  for (int b = 0; b < 4; b++) matrix[16 + b] = 22'(1 << b);
+endfunction
+
+function cza_ct_req_t latency_key(int id, int bank, int row0, int row1, logic [7:0] protocol = 8'd47,
+                                  logic [15:0] zone = 16'h0);
+  cza_ct_req_t req;
+  req = '0;
+  req.zone = zone;
+  req.protocol = protocol;
+  req.src_addr = 128'(id + 1);
+  req.dst_addr = 128'h2001_0db8_0000_0000_0000_0000_0000_0001;
+  req.src_port = 16'((id << 4) | bank);
+  req.dst_port = 16'(row0 | (row1 << 8));
+  req.mark = 32'(id);
+  return with_flags(req, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1);
+endfunction
+
+// rows a to a + 3 of bank 0, laid out so that eight creations in the bucket pair (a, a) each
+// take three steps. The residents of way 0 lead through row a + 1 of way 1 and row a + 2 of
+// way 0 to the free row a + 3 of way 1, and those of way 1 the same way to row a + 3 of
+// way 0. Both rows a + 3 hold entries of zone 7 while the others are filled, so that every
+// entry takes its own way, and a flush of zone 7 then empties them.
+function void chain_requests(int a, ref cza_ct_req_t batch[$], ref int id);
+  int rows[2][6] = '{'{a + 2, a + 3, a + 2, a + 1, a, a + 1}, '{a + 3, a + 2, a + 1, a + 2, a + 1, a}};
+  repeat (8) batch.push_back(latency_key(id++, 0, a + 3, a + 3, 8'd47, 16'h7));
+  for (int step = 0; step < 6; step++) begin
+    repeat (4) batch.push_back(latency_key(id++, 0, rows[0][step], rows[1][step]));
+  end
+endfunction
+
+function cza_ct_req_t chain_creation(int a, ref int id);
+  return latency_key(id++, 0, a, a);
+endfunction
+
+// latency bound at the build's requests in flight, with and without a command since no
+// request was last in flight
+function int latency_bound(bit commands);
+  int slot, work;
+  slot = commands ? 45 : 17;
+  work = 40 + 32 * (INFLIGHT - 1) + 2 * slot;
+  return (64 * work + 64 - slot - 1) / (64 - slot);
+endfunction
+
+function void latency_clear();
+  worst_latency = '{-1, -1};
+endfunction
+
+function void latency_check(string phase);
+  string runs[2] = '{"no command", "commands outstanding"};
+  for (int run = 0; run < 2; run++) begin
+    int bank, row0, row1;
+    if (worst_latency[run] < 0) continue;
+    rows_of(worst_packet[run].req, bank, row0, row1);
+    figure($sformatf("%s, %s: worst latency %0d cycles, bound %0d; request accepted in cycle %0d behind %0d in flight, taken in cycle %0d, bank %0d rows %0d and %0d, mark %h, %s",
+                     phase, runs[run], worst_latency[run],
+                     latency_bound(run), worst_packet[run].accepted, worst_packet[run].ahead, worst_taken[run],
+                     bank, row0, row1, worst_packet[run].req.mark, worst_result[run].status.name()));
+    if (worst_latency[run] > latency_bound(run)) begin
+      fail($sformatf("%s: a result %0d cycles after acceptance, bound %0d", phase, worst_latency[run],
+                     latency_bound(run)));
+    end
+  end
+endfunction
+
+// requests of bank 0 at line rate; returns when every one has its result
+task latency_burst(cza_ct_req_t requests[$]);
+  foreach (requests[i]) send_queue.push_back(requests[i]);
+  while (send_queue.size() > 0 || inflight.size() > 0) @(negedge vif.clk);
+endtask
+
+// bank 0 kept busy with creations that relocate in three steps or search in vain, first with
+// inserts in every maintenance slot and a zone flush, then in the scan pass that expires the
+// rest of the bank, with the event port held back
+task test_worst_latency();
+  m_matrix_t matrix;
+  cza_ct_req_t batch[$];
+  cza_ct_req_t req;
+  ct_model trial;
+  cza_ct_result_t expected;
+  tb_command command;
+  int id, chains, expiring_rows, full_row, inserts, flush_at, bursts, three_before;
+  logic [31:0] expired, drops;
+  int chain_row[$];
+  longint phase_start, phase_end;
+  bit commands_done;
+  aging_sweep = 1'b1;
+  chains = 12;
+  expiring_rows = ROWS - 4 * chains - 1;
+  full_row = expiring_rows;
+  for (int c = 0; c < chains; c++) chain_row.push_back(full_row + 1 + 4 * c);
+  if (INFLIGHT == 64 && (latency_bound(1'b0) != 2846 || latency_bound(1'b1) != 7229)) begin
+    fail($sformatf("latency bounds %0d and %0d, expected 2846 and 7229", latency_bound(1'b0), latency_bound(1'b1)));
+  end
+  set_control(1'b1, 1'b0, 1'b1, 1'b1);
+  latency_matrix(matrix);
+  write_matrix(matrix);
+
+  // chains, a full row pair for inserts, entries of zone 9 in the other banks and udp entries
+  // in every other row pair of bank 0
+  id = 0;
+  foreach (chain_row[c]) chain_requests(chain_row[c], batch, id);
+  repeat (8) batch.push_back(latency_key(id++, 0, full_row, full_row));
+  for (int bank = 1; bank < BANKS; bank++) begin
+    repeat (16) batch.push_back(latency_key(id++, bank, $urandom_range(0, ROWS - 1), $urandom_range(0, ROWS - 1),
+                                            8'd47, 16'h9));
+  end
+  for (int row = 0; row < expiring_rows; row++) begin
+    repeat (8) batch.push_back(latency_key(id++, 0, row, row, 8'd17));
+  end
+  send(batch);
+  drain(0);
+  run_command(plain_command(OPCODE_FLUSH, {32'h0007_0001}));
+  drain(0);
+  if (status_count[RESULT_FULL] != 0) fail($sformatf("%0d creations failed while the chains were built",
+                                                     status_count[RESULT_FULL]));
+  trial = model.clone();
+  void'(trial.apply_packet(chain_creation(chain_row[0], id), '{cycle, cycle}, '0, expected));
+  if (trial.path_third < 0) fail("a creation in the first chain does not take three steps");
+  trial = null;
+  set_timeout(10, 0);
+  set_tick_period(256 * ROWS);
+
+  // commands: three-step inserts of chains 4 to 7, then inserts that find no path, with a
+  // flush of zone 9 in between; bursts of chains 0 to 3 and of their full buckets meanwhile
+  latency_clear();
+  three_before = int'(model.count["three_steps"]);
+  inserts = 48;
+  flush_at = 36;
+  commands_done = 1'b0;
+  event_ready_percent = 50;
+  fork
+    begin
+      for (int n = 0; n < inserts; n++) begin
+        while (outstanding.size() >= 3) @(negedge vif.clk);
+        if (n == flush_at) begin
+          command = plain_command(OPCODE_FLUSH, {32'h0009_0001});
+          send_command(command);
+          while (outstanding.size() >= 3) @(negedge vif.clk);
+        end
+        if (n < 32) req = chain_creation(chain_row[4 + n / 8], id);
+        else req = latency_key(id++, 0, full_row, full_row);
+        send_command(key_command(OPCODE_INSERT, req, {32'h0000_000a, req.mark}));
+      end
+      while (outstanding.size() > 0) @(negedge vif.clk);
+      commands_done = 1'b1;
+    end
+    begin
+      for (int burst = 0; !commands_done; burst++) begin
+        batch.delete();
+        if (burst == 0) begin
+          for (int n = 0; n < 32; n++) batch.push_back(chain_creation(chain_row[n / 8], id));
+        end
+        while (batch.size() < 48) batch.push_back(chain_creation(chain_row[batch.size() % 4], id));
+        latency_burst(batch);
+      end
+    end
+  join
+  drain();
+  figure($sformatf("commands: %0d three-step creations and inserts, %0d packets FULL, %0d commands, zone flush answered %0d cycles after its last word",
+                   model.count["three_steps"] - three_before, status_count[RESULT_FULL], next_tag - 1,
+                   command.answered - command.written));
+  latency_check("commands");
+
+  // scan: from the start of tick 1, which expires the udp entries, bursts of chains 8 to 11 and
+  // of their full buckets with the event port held in the gaps and ready in 5 % of cycles
+  // otherwise, so that the scan's row pairs wait for event room while the queue is empty
+  wait_until(model.tick_start(1) + 16);
+  latency_clear();
+  three_before = int'(model.count["three_steps"]);
+  phase_start = cycle;
+  phase_end = phase_start + 64 * expiring_rows + 1000;
+  event_ready_percent = 5;
+  bursts = 0;
+  while (cycle < phase_end || bursts < 3) begin
+    batch.delete();
+    if (bursts == 0) begin
+      for (int n = 0; n < 32; n++) batch.push_back(chain_creation(chain_row[8 + n / 8], id));
+    end
+    while (batch.size() < 48) batch.push_back(chain_creation(chain_row[8 + batch.size() % 4], id));
+    latency_burst(batch);
+    event_hold = 1'b1;
+    wait_cycles(200);
+    event_hold = 1'b0;
+    bursts++;
+  end
+  reg_read(REG_EXPIRED, expired);
+  reg_read(REG_EXPIRE_DROPS, drops);
+  figure($sformatf("scan: %0d bursts in %0d cycles, %0d three-step creations, %0d of %0d entries expired, %0d expiry events dropped",
+                   bursts, cycle - phase_start, model.count["three_steps"] - three_before, expired,
+                   8 * expiring_rows, drops));
+  latency_check("scan");
+  event_ready_percent = 100;
+  wait_until(model.pass_end(1) + 400);
+  drain();
+  check_counters();
+  if (model.count["expired"] != 8 * expiring_rows) fail("not every udp entry expired");
+endtask
