@@ -192,7 +192,7 @@ unless noted.
 | RTL branch coverage of `rtl/ct/` | at least 90% | 100% (625 of 625), five exclusions with reasons | `make coverage` |
 | cover points of the verification document | every point hit | 93 of 93 | `make coverage` |
 | proofs at 2 banks, 4 rows and an event FIFO of 4 | proved | bounded checks: results in order at depth 24, no event drop with the port ready at depth 26, no lost update at depth 9, occupancy at depth 12, one slot per key at depth 12, none reaching a relocation; unbounded by k-induction: the oldest request at a bank queue head issues within 216 cycles (k=14), the dispatcher's buffer head waits less than its queue head (k=3), the resolve drains in order with the port ready (k=2); the bank's longest gap, 31 cycles, is reached by a cover at depth 40 | `make formal` |
-| worst-case result latency with the result port ready | within the specification's bound (2,846 cycles at the shipped build, 7,229 while a command runs) | never exceeded in any test; largest seen 25 cycles | `make test` (bound assertion in every run) |
+| worst-case result latency with the result port ready | within the specification's bound (2,846 cycles at the shipped build, 7,229 while a command runs) | never exceeded in any test; `worst_latency` keeps one bank busy with three-step relocations, inserts in every maintenance slot, a zone flush and a scan pass, and reaches 927 cycles while a command runs and 518 without one, at the shipped build and at 64 rows | `make test` (`worst_latency`, and the bound assertion in every run) |
 | mutants | every row killed or proved equivalent, at most two waived | 26 killed, 4 proved equivalent (M07 and M26 with eqy, M05 and M18 with a SymbiYosys miter of their unit), none waived; every unit in CI | `make mutants` |
 | `cza_ct_bank`, ASAP7, 575 MHz, slow corner, before placement | no negative slack | worst slack +37.5 ps, total 0; 218,802 cells, 12 macros (fakeram7_256x256), 58,569 um2 | `make synth DESIGN_NAME=cza_ct_bank` |
 | `cza_ct_top`, same | no negative slack | worst slack +42.9 ps, total 0; 2,052,206 cells, 96 macros, 524,192 um2, before the three-step relocation and the event FIFO's macros (not rerun) | `make synth DESIGN_NAME=cza_ct_top` |
