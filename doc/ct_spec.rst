@@ -532,6 +532,10 @@ Each bank has a queue of ``queue_depth`` (8) entries. The bank sees the head of 
 (``packet_valid_o``, ``packet_o``) and pops it with ``packet_pop_i``. ``queue_count_o``
 gives the number of requests in each queue.
 
+The input buffer and every bank queue are instances of ``cza_ct_packet_queue``, a
+``cza_fifo`` of ``cza_ct_packet_t`` whose ``DEPTH`` defaults to ``queue_depth``, so that
+one queue can be synthesized and laid out alone.
+
 Maintenance slot
 ----------------
 
@@ -1090,7 +1094,8 @@ Register block
 The register block (``cza_ct_cmd_frontend``) contains the AXI4-Lite slave, the control and
 status registers, the hash matrix, the counters, the command FIFO with its parser and the
 response FIFO. It is built from ``cza_ct_axil`` (bus channels), ``cza_ct_regs`` (decode,
-storage and read data), ``cza_ct_counters``, ``cza_ct_cmd_parser`` and ``cza_ct_rsp_fifo``.
+storage and read data), ``cza_ct_counters``, ``cza_ct_cmd_fifo``, ``cza_ct_cmd_parser``
+and ``cza_ct_rsp_fifo``.
 ``cza_ct_regs`` holds the decode, the control and status registers and the read data in
 ``cza_ct_control_regs``, and the hash matrix in two ``cza_ct_hash_matrix`` slices of 11
 output bits each, which take the same write and read index and each return their bits of
@@ -1191,12 +1196,12 @@ counter             counted per cycle
 Command front end
 =================
 
-The command FIFO holds ``cmd_fifo_words`` entries of 33 bits, a 32-bit word and a header
-mark. A ``CMD_HEADER`` write pushes a marked word and a ``CMD_DATA`` write an unmarked one.
-A write is refused when the FIFO is full in its write cycle, even when the parser pops in
-that cycle. After a refused command write the block drops every ``CMD_DATA`` write with
-SLVERR and sets ``STICKY[0]`` again, until a ``CMD_HEADER`` write is accepted. ``CMD_FREE``
-is ``cmd_fifo_words`` minus the fill.
+The command FIFO (``cza_ct_cmd_fifo``) holds ``cmd_fifo_words`` entries of 33 bits, a
+32-bit word and a header mark. A ``CMD_HEADER`` write pushes a marked word and a
+``CMD_DATA`` write an unmarked one. A write is refused when the FIFO is full in its write
+cycle, even when the parser pops in that cycle. After a refused command write the block
+drops every ``CMD_DATA`` write with SLVERR and sets ``STICKY[0]`` again, until a
+``CMD_HEADER`` write is accepted. ``CMD_FREE`` is ``cmd_fifo_words`` minus the fill.
 
 Parser
 ------

@@ -7,6 +7,7 @@ rtl/ct/cza_ct_bank_pkg.sv
 rtl/ct/cza_ct_intake.sv
 rtl/ct/cza_ct_hash.sv
 rtl/ct/cza_ct_maint_slot.sv
+rtl/ct/cza_ct_packet_queue.sv
 rtl/ct/cza_ct_dispatch.sv
 rtl/ct/cza_ct_tcp.sv
 rtl/ct/cza_ct_room_flags.sv
@@ -37,6 +38,7 @@ rtl/ct/cza_ct_control_regs.sv
 rtl/ct/cza_ct_hash_matrix.sv
 rtl/ct/cza_ct_regs.sv
 rtl/ct/cza_ct_counters.sv
+rtl/ct/cza_ct_cmd_fifo.sv
 rtl/ct/cza_ct_cmd_parser.sv
 rtl/ct/cza_ct_rsp_fifo.sv
 rtl/ct/cza_ct_cmd_frontend.sv

@@ -58,11 +58,6 @@ module cza_ct_cmd_frontend
   localparam int unsigned CMD_COUNT_W = $clog2(CFG.cmd_fifo_words + 1);
   localparam int unsigned OCCUPANCY_W = ct_clog2(BANKS * WAYS * CFG.rows * SLOTS + 1);
 
-  typedef struct packed {
-    logic header;
-    logic [31:0] word;
-  } cmd_word_t;
-
   logic write;
   logic [AXIL_ADDR_W-1:0] write_address;
   logic [31:0] write_data;
@@ -72,11 +67,11 @@ module cza_ct_cmd_frontend
   logic [31:0] read_data;
   logic read_error;
 
-  cmd_word_t cmd_push_word;
-  cmd_word_t cmd_head;
   logic cmd_push;
   logic cmd_header;
   logic cmd_pop;
+  logic cmd_head_header;
+  logic [31:0] cmd_head_word;
   logic cmd_empty;
   logic cmd_full;
   logic [CMD_COUNT_W-1:0] cmd_count;
@@ -113,19 +108,17 @@ module cza_ct_cmd_frontend
   );
 
   // command fifo and parser
-  assign cmd_push_word.header = cmd_header;
-  assign cmd_push_word.word = write_data;
-
-  cza_fifo #(
-    .data_t(cmd_word_t),
-    .DEPTH(CFG.cmd_fifo_words)
+  cza_ct_cmd_fifo #(
+    .CFG(CFG)
   ) u_cmd_fifo (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
     .push_i(cmd_push),
-    .push_data_i(cmd_push_word),
+    .push_header_i(cmd_header),
+    .push_word_i(write_data),
     .pop_i(cmd_pop),
-    .pop_data_o(cmd_head),
+    .pop_header_o(cmd_head_header),
+    .pop_word_o(cmd_head_word),
     .empty_o(cmd_empty),
     .full_o(cmd_full),
     .count_o(cmd_count)
@@ -135,8 +128,8 @@ module cza_ct_cmd_frontend
     .clk_i(clk_i),
     .rst_ni(rst_ni),
     .word_valid_i(!cmd_empty),
-    .word_header_i(cmd_head.header),
-    .word_i(cmd_head.word),
+    .word_header_i(cmd_head_header),
+    .word_i(cmd_head_word),
     .word_pop_o(cmd_pop),
     .cmd_valid_o(cmd_valid_o),
     .cmd_o(cmd_o),

@@ -36,8 +36,8 @@ module cza_ct_dispatch
   logic [BANKS-1:0] queue_full;
 
   // input buffer
-  cza_fifo #(
-    .data_t(cza_ct_packet_t),
+  cza_ct_packet_queue #(
+    .CFG(CFG),
     .DEPTH(CT_PRE_DISPATCH_CREDITS)
   ) u_buffer (
     .clk_i(clk_i),
@@ -64,8 +64,8 @@ module cza_ct_dispatch
 
   // bank queues and maintenance slots
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    cza_fifo #(
-      .data_t(cza_ct_packet_t),
+    cza_ct_packet_queue #(
+      .CFG(CFG),
       .DEPTH(CFG.queue_depth)
     ) u_queue (
       .clk_i(clk_i),

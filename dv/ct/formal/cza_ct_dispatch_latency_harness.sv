@@ -166,8 +166,8 @@ module cza_ct_dispatch_latency_harness
   logic [BANKS-1:0][SLOT_WAIT_W-1:0] token_wait;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_probe
-    assign queue_read[b] = dut.g_bank[b].u_queue.read_pointer;
-    assign queue_write[b] = dut.g_bank[b].u_queue.write_pointer;
+    assign queue_read[b] = dut.g_bank[b].u_queue.u_fifo.read_pointer;
+    assign queue_write[b] = dut.g_bank[b].u_queue.u_fifo.write_pointer;
     assign token[b] = dut.g_bank[b].u_maint_slot.token_q;
     assign token_wait[b] = dut.g_bank[b].u_maint_slot.wait_q;
   end
@@ -198,11 +198,12 @@ module cza_ct_dispatch_latency_harness
 
       // induction invariants
       assert (buffered_q == dut.buffer_count);
-      assert (pointers_agree(32'(dut.u_buffer.read_pointer), 32'(dut.u_buffer.write_pointer),
-                             32'(dut.buffer_count), CREDITS));
+      assert (pointers_agree(32'(dut.u_buffer.u_fifo.read_pointer),
+                             32'(dut.u_buffer.u_fifo.write_pointer), 32'(dut.buffer_count),
+                             CREDITS));
       for (int unsigned i = 0; i < CREDITS; i++) begin
-        if ((i + CREDITS - 32'(dut.u_buffer.read_pointer)) % CREDITS < 32'(buffered_q)) begin
-          assert (32'(dut.u_buffer.storage[i].bank) < BANKS);
+        if ((i + CREDITS - 32'(dut.u_buffer.u_fifo.read_pointer)) % CREDITS < 32'(buffered_q)) begin
+          assert (32'(dut.u_buffer.u_fifo.storage[i].bank) < BANKS);
         end
       end
       if (buffered_q == '0) begin

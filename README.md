@@ -197,6 +197,8 @@ unless noted.
 | `cza_ct_bank`, ASAP7, 575 MHz, slow corner, before placement | no negative slack | worst slack +37.5 ps, total 0; 218,802 cells, 12 macros (fakeram7_256x256), 58,569 um2 | `make synth DESIGN_NAME=cza_ct_bank` |
 | `cza_ct_top`, same | no negative slack | worst slack +42.9 ps, total 0; 2,052,206 cells, 96 macros, 524,192 um2, before the three-step relocation and the event FIFO's macros (not rerun) | `make synth DESIGN_NAME=cza_ct_top` |
 | `cza_ct_event_fifo`, same | no negative slack | worst slack +984.1 ps; 5,497 cells and 6 macros (fakeregfile_128x64), against 165,700 cells in flip-flops before | `make synth DESIGN_NAME=cza_ct_event_fifo` |
+| `cza_ct_packet_queue`, same | no negative slack | worst slack +1,056.4 ps; 14,519 cells, 2,210.5 um2 | `make synth DESIGN_NAME=cza_ct_packet_queue` |
+| `cza_ct_cmd_fifo`, same | no negative slack | worst slack +934.2 ps; 11,702 cells, 1,597.7 um2 | `make synth DESIGN_NAME=cza_ct_cmd_fifo` |
 | lint (Verilator -Wall, slang), shipped build and four ranges | clean | clean | `make lint` |
 | elaboration | no latch, loop, undriven or multiply driven net | none | `make elab` |
 | Murphi model of the bank pipeline, seven geometries with the three-step relocation | no error | no error, largest 1,014,313 states | `make model` |
@@ -239,8 +241,11 @@ relocation is in turn a wrapper of its probe search (`cza_ct_relocate_search`), 
 (`cza_ct_relocate_steps`), resident move (`cza_ct_relocate_resident`), second and third
 levels (`cza_ct_relocate_levels`) and the far rows of one way (`cza_ct_relocate_far`), and
 the registers hold the hash matrix in two slices of its output bits (`cza_ct_hash_matrix`,
-20,872 cells each) beside the control registers (`cza_ct_control_regs`). The dispatcher
-and the event path are built with two banks (`cza_ct_cfg` in `syn/config.mk`).
+20,872 cells each) beside the control registers (`cza_ct_control_regs`). The dispatcher's
+input buffer and every bank queue are one module (`cza_ct_packet_queue`, 14,519 cells and
+768 port bits at the shipped depth of 8), and so is the front end's command FIFO
+(`cza_ct_cmd_fifo`, 11,702 cells). The dispatcher and the event path are built with two
+banks (`cza_ct_cfg` in `syn/config.mk`).
 
 | unit | build | cells | setup WC / BC (ps) | hold WC / BC (ps) | result |
 |---|---|---|---|---|---|
@@ -260,10 +265,9 @@ Every met run ended with every net routed and no router DRC violation.
   RAMs, its row forwarding, issue, update and event units, four of the
   relocation's five pieces, the intake, the keyed hash, the dispatcher, the in-order resolve, the event path
   and event FIFO, the AXI4-Lite interface, the command processor, the command decoder, the
-  response FIFO, the control registers and the matrix slice. Two of them need another cut
-  first. The dispatcher is 43,648 cells even with two banks, because each bank's queue is
-  about 14,500 cells, so each queue with its maintenance slot would be a piece. The command
-  front end is a wrapper whose own command FIFO (about 11,700 cells) has no layout. The
+  response FIFO, the control registers, the matrix slice, the dispatcher's packet queue and
+  the command FIFO. The dispatcher (43,648 cells with two banks) and the command front end
+  are wrappers of such pieces, and the logic that joins them has no layout of its own. The
   command processor's key hash is placed in the top, which leaves the processor 7,567 port
   bits on 15,252 cells (`make synth DESIGN_NAME=cza_ct_cmd_proc`). Its core is set to 4
   percent, which by the synthesized area is a die of about 223 um, and its layout was not run.
