@@ -454,7 +454,7 @@ engine) has no layout of its own.
 | `cza_dispatch_channel` | one bank channel of the dispatcher, shipped | 22,757 | +277.4 / +692.1 | +57.5 / +37.8 | met |
 | `cza_cmd_decode` | piece of the command processor, shipped, no flip-flops | 195 | +582.3 / +833.7 | +20.0 / +20.0 | met |
 | `cza_relocation` | piece of the table update, shipped | 5,512 | +584.4 / +1,028.1 | +73.7 / +33.3 | met |
-| `cza_bank_channel` | piece of the table update, shipped | 14,711 after synthesis | | | detailed routing out of memory at 23.5 GB on a 274 um die (first attempt) |
+| `cza_bank_channel` | piece of the table update, shipped, 4 percent core on a 198 um die | 21,863 | +263.3 / +927.3 | +81.5 / +22.3 | met (second attempt) |
 | `cza_generation` | piece of the command processor, shipped | 513 | +593.3 / +832.4 | +75.2 / +35.6 | met |
 | `cza_touched_list` | piece of the command processor, shipped | 837 and 2 macros | +921.3 / +1,091.5 | +41.2 / +11.8 | met |
 | `cza_cleanup` | piece of the command processor, shipped | 9,448 | +551.5 / +817.9 | +29.6 / +27.2 | met |
@@ -491,14 +491,17 @@ functions.
   stages beside it. The protocol
   side is checked by the Murphi message model, and the property is asserted in every
   simulation run.
-- The unit layouts of `make pnr` are incomplete. Three runs did not finish: the entry
-  compare, the Bloom counters and the table update's bank channel. The logic that joins the
+- The unit layouts of `make pnr` are incomplete. Two runs did not finish in three attempts
+  each: the entry compare and the Bloom counters. The logic that joins the
   pieces of the dispatcher, the command processor, the table update and the update engine
   has no layout of its own.
-- The table update's bank channel (`cza_bank_channel`, 14,711 cells, 7,590 port bits) ran
-  out of memory in detailed routing at 23.5 GB in its first attempt, with a core of 2
-  percent on a 274 um die and synthesis runs beside it. The router's memory grows with the
-  die, so its core is now 4 percent, the least its pins need, which has not been run.
+- The table update's bank channel (`cza_bank_channel`, 14,711 cells after synthesis, 7,590
+  port bits) ran out of memory in detailed routing at 23.5 GB in its first attempt, with a
+  core of 2 percent on a 274 um die and synthesis runs beside it. The second attempt, at 4
+  percent on a 198 um die with only small builds beside it, met timing (`make pnr
+  DESIGN_NAME=cza_bank_channel`), but its detailed routing peaked at about 22 GB of the
+  machine's 23 GB and took 1 hour 50 minutes in all, so a pin-heavy unit of this size is at
+  the limit of this machine.
 - The Bloom counters (8/4/16) did not finish in three attempts. The first reached global
   routing with -23.3 ps setup and -95 ps hold slack at WC at the counter RAM pins, where
   the clock reached the macros about 512 ps after the flops. The second, with one clock
