@@ -127,7 +127,7 @@ SYNTH_TOP = $(or $(DESIGN_NAME),$(TOP))
 SYNTH_HOME ?= build/synth
 NUM_CORES ?= $(shell nproc)
 SYNTH_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-  WORK_HOME=$(CURDIR)/$(SYNTH_HOME) NUM_CORES=$(NUM_CORES) DESIGN_NAME=$(SYNTH_TOP)
+  WORK_HOME=$(abspath $(SYNTH_HOME)) NUM_CORES=$(NUM_CORES) DESIGN_NAME=$(SYNTH_TOP)
 
 synth:
 	$(SYNTH_FLOW) synth

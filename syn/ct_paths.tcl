@@ -6,6 +6,9 @@ set sta_recovery_removal_checks_enabled 0
 # named paths of the bank engine, each given as report_checks arguments over nets and
 # registers that keep their names through synthesis
 set macros [get_cells -hierarchical -filter "ref_name == fakeram7_256x256"]
+if {[llength $macros] == 0} {
+  error "ct_paths: no fakeram7_256x256 macro in the netlist"
+}
 set ram_controls {}
 foreach macro $macros {
   foreach pin [get_pins -of_objects $macro] {
@@ -14,22 +17,41 @@ foreach macro $macros {
     }
   }
 }
+if {[llength $ram_controls] == 0} {
+  error "ct_paths: no address, enable or write pin on the way RAM macros"
+}
 
-# -through takes the driving pins, because two -through lists of nets crash the search
-proc nets {pattern} {
+# -through takes the driving pins, because two -through lists of nets crash the search.
+# every pattern must match, so that a renamed net or register fails the run
+proc nets {patterns} {
   set pins {}
-  foreach net [get_nets -quiet $pattern] {
-    foreach pin [get_pins -quiet -of_objects $net] {
-      if {[get_property $pin direction] eq "output"} {
-        lappend pins $pin
+  foreach pattern $patterns {
+    set found {}
+    foreach net [get_nets -quiet $pattern] {
+      foreach pin [get_pins -quiet -of_objects $net] {
+        if {[get_property $pin direction] eq "output"} {
+          lappend found $pin
+        }
       }
     }
+    if {[llength $found] == 0} {
+      error "ct_paths: no driven net matches $pattern"
+    }
+    lappend pins {*}$found
   }
   return $pins
 }
 
-proc cells {pattern} {
-  return [get_cells -quiet $pattern]
+proc cells {patterns} {
+  set cells {}
+  foreach pattern $patterns {
+    set found [get_cells -quiet $pattern]
+    if {[llength $found] == 0} {
+      error "ct_paths: no cell matches $pattern"
+    }
+    lappend cells {*}$found
+  }
+  return $cells
 }
 
 set paths [list \
@@ -53,6 +75,7 @@ if {[info exists ::env(CT_PATHS)]} {
 
 set report [file join $::env(REPORTS_DIR) ct_paths.txt]
 set summary [open $report w]
+set missing {}
 foreach {name arguments} $paths {
   if {[llength $selected] && [lsearch -exact $selected $name] < 0} {
     continue
@@ -61,6 +84,7 @@ foreach {name arguments} $paths {
     {*}$arguments]
   if {[llength $ends] == 0} {
     puts $summary [format "%-18s no path" $name]
+    lappend missing $name
     continue
   }
   set end [lindex $ends 0]
@@ -82,3 +106,9 @@ foreach {name arguments} $paths {
     -fields {fanout cap slew} -digits 1 {*}$arguments >> $report
 }
 puts "wrote $report"
+
+# a named path that no longer exists means a pattern has lost its net or register
+if {[llength $missing]} {
+  puts "ct_paths: no path for $missing"
+  exit 1
+}

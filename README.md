@@ -194,7 +194,7 @@ unless noted.
 | proofs at 2 banks, 4 rows and an event FIFO of 4 | proved | bounded checks: results in order at depth 24, no event drop with the port ready at depth 26, no lost update at depth 9, occupancy at depth 12, one slot per key at depth 12, none reaching a relocation; unbounded by k-induction: the oldest request at a bank queue head issues within 216 cycles (k=14), the dispatcher's buffer head waits less than its queue head (k=3), the resolve drains in order with the port ready (k=2); the bank's longest gap, 31 cycles, is reached by a cover at depth 40 | `make formal` |
 | worst-case result latency with the result port ready | within the specification's bound (2,846 cycles at the shipped build, 7,229 while a command runs) | never exceeded in any test; `worst_latency` keeps one bank busy with three-step relocations, inserts in every maintenance slot, a zone flush and a scan pass, and reaches 927 cycles while a command runs and 518 without one, at the shipped build and at 64 rows | `make test` (`worst_latency`, and the bound assertion in every run) |
 | mutants | every row killed or proved equivalent, at most two waived | 26 killed, 4 proved equivalent (M07 and M26 with eqy, M05 and M18 with a SymbiYosys miter of their unit), none waived; every unit in CI | `make mutants` |
-| `cza_ct_bank`, ASAP7, 575 MHz, slow corner, before placement | no negative slack | worst slack +37.5 ps, total 0; 218,802 cells, 12 macros (fakeram7_256x256), 58,569 um2 | `make synth DESIGN_NAME=cza_ct_bank` |
+| `cza_ct_bank`, ASAP7, 575 MHz, slow corner, before placement | no negative slack | worst slack +34.4 ps, total 0; 219,117 cells, 12 macros (fakeram7_256x256), 58,619.5 um2 | `make synth DESIGN_NAME=cza_ct_bank` |
 | `cza_ct_top`, same | no negative slack | worst slack +42.9 ps, total 0; 2,052,206 cells, 96 macros, 524,192 um2, before the three-step relocation and the event FIFO's macros (not rerun) | `make synth DESIGN_NAME=cza_ct_top` |
 | `cza_ct_event_fifo`, same | no negative slack | worst slack +984.1 ps; 5,497 cells and 6 macros (fakeregfile_128x64), against 165,700 cells in flip-flops before | `make synth DESIGN_NAME=cza_ct_event_fifo` |
 | `cza_ct_packet_queue`, same | no negative slack | worst slack +1,056.4 ps; 14,519 cells, 2,210.5 um2 | `make synth DESIGN_NAME=cza_ct_packet_queue` |
@@ -205,13 +205,16 @@ unless noted.
 | netlist of 2 banks, 64 rows, an event FIFO of 16, `established` against the model | pass | pass, 0.998 results/clock, 25 cycles at most, on a netlist of an earlier commit without the three-step relocation | `make ct-gate-sim` |
 | the same build's netlist (640,052 cells) from X through reset, in Icarus | every control output known and quiet until the walk ends | known and quiet in all 1,000 cycles, payloads known whenever valid, ready 68 cycles after reset | `make ct-gate-reset` |
 
-Both synthesis runs used two or three cores on a machine loaded by tests and proofs. The
-bank took about 20 minutes and the top 63 minutes, 58 of them in Yosys. Five paths that were
-long for one cycle are reported by name in `syn/ct_paths.tcl`, and each had positive slack
-in the bank run before the relocation was cut into pieces: relocation start to issue and on to the way RAMs (+613.9 ps) and the
-queue pop (+544.4 ps), the issue stage's compares to the RAM enables (+491.2 ps), the update
-stage to the write enable (+324.3 ps) and into the write-back rows (+355.9 ps), the compare
-stage (+1,035.2 ps) and the aging expiry test into the event batch (+431.3 ps). Three
+The top-level run used two or three cores on a machine loaded by tests and proofs and took
+63 minutes, 58 of them in Yosys. The latest bank run used two cores beside a layout run and
+took 9 minutes. Five paths that were long for one cycle are reported by name in
+`syn/ct_paths.tcl`, which fails when one of its patterns or paths no longer matches. In the
+latest bank run every one has positive slack: relocation start to issue and on to the way
+RAM enables (+612.3 ps) and to the queue pop (+542.8 ps), the issue stage from its packet
+input to the RAM enables (+510.9 ps), the update stage to the write enable (+312.3 ps) and
+into the write-back rows (+318.6 ps), and the compare stage (+1,035.1 ps). The aging path of
+the script, through the expiry test, ends in the write-back rows (+431.3 ps), and the same
+test into the event batch, traced on its own, has +541.6 ps. Three
 earlier changes got there, none of them to the pipeline: the issue stage checks the hazards
 of each kind of candidate on its own and chooses last, so the RAM addresses and the has-room
 flags no longer wait for the choice (worst slack -630.3 to -35.7 ps); every scan row pair
@@ -224,9 +227,8 @@ data to the occupancy register, so the relocation's outcome now selects among oc
 formed without it, with no change of cycle. Cutting the relocation into pieces for layout
 first gave -67.0 ps from the relocation's way register through the 377-bit entry select and
 expiry test into the bank's event queue, because each piece is mapped on its own. The
-relocation now tests every slot it reads before the path picks its entry. The bank run after
-that change has +37.5 ps, on a path from the tick input through the same test into the event
-queue. The named paths were not reported again for it.
+relocation now tests every slot it reads before the path picks its entry, and the bank run
+has +34.4 ps on a path from the tick input through the same test into the event queue.
 
 ### Layout
 
@@ -415,7 +417,9 @@ entry-compare banks (about 25,000).
 `make synth DESIGN_NAME=<module>` synthesizes another top the same way, for example the
 flow table's `cza_ct_top` or `cza_ct_bank`, whose names select `rtl/ct/cza_ct.f`, and
 `SYNTH_HOME` and `NUM_CORES` set its folder and core count. `syn/ct_paths.tcl` reports
-the bank's named paths from such a run.
+the bank's named paths from such a run through the flow's `run` target
+(`make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/config.mk WORK_HOME=<SYNTH_HOME>
+DESIGN_NAME=cza_ct_bank run RUN_SCRIPT=$PWD/syn/ct_paths.tcl`).
 
 `make pnr DESIGN_NAME=<unit>` places and routes one unit with the stock flow at both
 corners (`CORNERS = WC BC`), from `syn/config.mk` and `syn/constraints.sdc`, and
