@@ -259,20 +259,29 @@ banks (`cza_ct_cfg` in `syn/config.mk`).
 | `cza_ct_bank_retire` | piece of the bank, shipped | 3,976 | +488.2 / +970.3 | +23.6 / +29.3 | met |
 | `cza_ct_room_flags` | piece of the bank, shipped | 3,840 | +939.0 / +1,167.4 | +98.3 / +34.4 | met |
 | `cza_ct_relocate_steps` | piece of the relocation, shipped | 4,853 | +321.6 / +676.4 | +59.9 / +31.4 | met |
+| `cza_ct_bank_issue` | piece of the bank, shipped | 5,594 | +10.9 / +552.9 | +88.2 / +54.2 | met |
+| `cza_ct_intake` | shipped | 4,228 | +750.6 / +912.1 | +52.8 / +35.6 | met |
+| `cza_ct_axil` | shipped | 565 | +1,077.4 / +1,244.5 | +43.1 / +32.8 | met |
+| `cza_ct_cmd_decode` | piece of the command processor, shipped, no flip-flops | 327 | +574.0 / +820.6 | +20.0 / +20.0 | met |
+| `cza_ct_tcp` | TCP table of the update stage, no flip-flops | 164 | +604.8 / +842.8 | +92.9 / +53.3 | met |
+| `cza_ct_maint_slot` | one bank's maintenance slot of the dispatcher | 50 | +950.6 / +998.6 | +83.0 / +52.3 | met |
+| `cza_ct_sum_tree` | the counters' instance, 8 one-bit values | 66 | +1,230.8 / +1,312.7 | +67.4 / +34.4 | met |
 Every met run ended with every net routed and no router DRC violation.
 
 ### Known issues
 
 - Most of the flow table's units have no layout yet: the bank's read stage with its way
-  RAMs, its row forwarding, issue, update and event units, four of the
-  relocation's five pieces, the intake, the keyed hash, the dispatcher, the in-order resolve, the event path
-  and event FIFO, the AXI4-Lite interface, the command processor, the command decoder, the
-  response FIFO, the control registers, the matrix slice, the dispatcher's packet queue and
-  the command FIFO. The dispatcher (43,648 cells with two banks) and the command front end
-  are wrappers of such pieces, and the logic that joins them has no layout of its own. The
-  command processor's key hash is placed in the top, which leaves the processor 7,567 port
-  bits on 15,252 cells (`make synth DESIGN_NAME=cza_ct_cmd_proc`). Its core is set to 4
-  percent, which by the synthesized area is a die of about 223 um, and its layout was not run.
+  RAMs, its row forwarding, update and event units, four of the relocation's five pieces,
+  the keyed hash, the in-order resolve, the event path and event FIFO, the command
+  processor, the response FIFO, the control registers, the matrix slice, the dispatcher's
+  packet queue and the command FIFO. Each is below 40,000 cells at the build that
+  `syn/config.mk` gives it, and they wait in the layout queue behind the lookup engine's
+  runs. The dispatcher (43,648 cells with two banks) and the command front end are wrappers
+  of such pieces, and the logic that joins them has no layout of its own. The command
+  processor's key hash is placed in the top, which leaves the processor 7,567 port bits on
+  15,252 cells (`make synth DESIGN_NAME=cza_ct_cmd_proc`), and its core is set to 4 percent
+  like the lookup's bank channel, whose routing of 7,590 port bits at that size peaked at
+  about 22 GB.
 - The bank's update unit synthesized alone misses 575 MHz by 15.7 ps before placement
   (`make synth DESIGN_NAME=cza_ct_bank_update`), on a path from its rows input through the
   TCP table to its write enable that runs from port to port, because the unit run charges
@@ -305,12 +314,14 @@ Every met run ended with every net routed and no router DRC violation.
   without reset takes one power-up value on both sides, and they depend on signal names.
   M05 also relies on the bank loading the relocation's far rows only with `far_load_o`,
   which the proof does not check, and it runs at bank index 0 only.
-- The netlist traffic test (`make ct-gate-sim`) ran on the netlist of an earlier commit,
-  before the three-step relocation, the bank's split and the event FIFO's macros. Its
-  Verilator build takes about 24 minutes and 14 GB, so it was not repeated. The reset check
-  (`make ct-gate-reset`) ran on a netlist with the three-step relocation, before the bank's
-  retirement change and the split of the relocation and the registers into pieces, and
-  neither check has run since.
+- The netlist traffic test (`make ct-gate-sim`) passed on the netlist of an earlier commit,
+  before the three-step relocation, the bank's split and the event FIFO's macros. The reset
+  check (`make ct-gate-reset`) passed on a netlist with the three-step relocation, before the
+  bank's retirement change and the split of the relocation and the registers into pieces.
+  On the current design `make ct-gate-synth` gives 624,895 cells in 25 minutes, but the
+  Verilator build of the traffic test was still in its front end after 12 minutes at 15.5 GB
+  and rising, beside a layout run, and was stopped. Neither check has passed on the current
+  design, and the build needs the machine to itself or a smaller netlist.
 - `cza_ct_top` was not synthesized again after the three-step relocation (about 31,000 more
   cells per bank) and the event FIFO's move onto macros (about 160,000 fewer cells).
 - The maintenance slot's limit of two RAM cycles is not met by an insert command that
