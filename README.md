@@ -187,7 +187,7 @@ unless noted.
 | churn at 90% occupancy, 40,000 creations on each of three seeds | fewer than 0.1% of creations fail | 0% (none failed) on each seed, with the three-step relocation; 0.055%, 0.233% and 0.087% with two steps | `make ct-churn` |
 | aging, 120 idle entries in six classes | expiry after the timeout and within two ticks of it | every entry expired with its event, 0.342 to 0.996 tick periods after its timeout, at the shipped build and its minimum tick period; also at 4 banks and 64 rows | `make test` (`aging`) |
 | mass expiry, event port ready | no event lost | 1,433 of 1,433 | `make test` (`mass_expiry`) |
-| tests | all pass | 54 top-level lines and 18 unit-bench lines pass | `make test` |
+| tests | all pass | 56 top-level lines and 18 unit-bench lines pass | `make test` |
 | RTL line coverage of `rtl/ct/` | at least 90% | 100% (1,580 of 1,580) | `make coverage` |
 | RTL branch coverage of `rtl/ct/` | at least 90% | 100% (625 of 625), five exclusions with reasons | `make coverage` |
 | cover points of the verification document | every point hit | 93 of 93 | `make coverage` |
@@ -380,36 +380,33 @@ unit) on the mutated copy instead, and counts only when the proof passes. Every 
 blocks is enabled. Two rows of the lookup engine are waived as equivalent, with their
 reasons, in `dv/mutants/waived.txt`, and no row of the flow table is waived.
 
-One run of `.ci/run` on a clean clone with an empty HOME, on eight cores and with no other
-job on the machine, passed in 1,262 s, before the flow table's latency lemmas, miter proofs
-and new tests were added. Its stages used 6,769 CPU seconds, so two cores need at least 57
-minutes. The `bloom` task ran at depth 12 in that run and now runs at depth 15, which took
-623 CPU seconds on its own against 427.
+The latest run of `.ci/run` (`ci:` lines of its log) was made on a clean clone with an
+empty HOME, on eight cores with no other job on the machine. It passed lint, test and elab,
+and stopped at coverage, because the two new FIFO wrappers of the flow table carry no
+coverage points. Their exclusions were added after it, and the coverage report then passes
+on the same run's data (flow table 100% of 1,570 lines and 625 branches, 93 of 93 cover
+points; lookup engine 99.9% and 98.9%). The mutant and formal stages were then run in the
+same clone, side by side as in CI, with every row killed or proved and every proof task
+passing. The stages together used 15,136 CPU seconds, against the budget of 10,000, so the
+budget is not met. Divided over two cores that is about 126 minutes, over the 100-minute
+limit. That figure is derived from the CPU seconds and was not measured under two cores.
 
-The latest run, on a clean clone of main beside a layout run that used the
-eight cores as well, stopped at the coverage stage, because the hash matrix slice's reset
-function, which runs only at elaboration, was counted as unrun lines. Its exclusion was
-added after that run, and the report then passes on the same run's data (100% of lines and
-branches, 93 of 93 cover points). The mutant and formal stages did not run in it, so no
-complete CI run of the current checks has been made. Its test stage used more than twice the CPU time of the
-earlier run. Its simulations used 2,130 CPU seconds, and the rest is the compiles, which
-share the cores with the layout run. The new tests add less than 100 CPU seconds. Contention
-inflates the CPU figures on this machine: the flow table's default proof list, run on its own
-beside the layout and a mutant run, took 1,307 CPU seconds and passed, against 768 alone
-before, with the same depths and 137 CPU seconds of bounded latency task replaced by 51 of
-lemmas. The cause was not measured further, so whether the stages now fit 10,000 CPU seconds
-is not known. The changed mutant rows (M01, M03, M05, M08, M09, M18) and six rows whose
-tests or units changed (M02, M04, M10, M11, M16, M17) were run on their own after the CI run,
-with their baselines passing, and were all killed or proved.
+The same checks used 6,769 CPU seconds in an earlier clean run. The CPU time of a job on this
+machine grows with the load beside it: the `bloom` task took 1,326 CPU seconds beside the
+mutant stage, against 623 alone, and the flow table's proof list 1,285 against 768. How much
+of the growth is load and how much is the new tests, the larger flow table build and the
+mutant proofs was not measured. The test stage's simulations used 2,303 CPU seconds (lookup
+engine 1,023, flow table 1,125, bank unit bench 155), so about 3,860 went to the 16 testbench
+builds.
 
 | stage | wall time | CPU time | notes |
 |---|---|---|---|
-| `make lint` | 58 s | 134 s | both blocks, shipped builds and ranges |
-| `make test` | 2,076 s | 6,257 s | lookup 86 passed and 1 known failure; flow table 54 passed; bank unit bench 18 passed |
-| `make elab` | 148 s | 159 s | in the background |
-| `make coverage` | 3 s | 6 s | lookup passed; flow table failed as above |
-| `make mutants` | not run | | stopped by the coverage failure |
-| `make formal` | not run to its end | | stopped by the coverage failure |
+| `make lint` | 49 s | 152 s | both blocks, shipped builds and ranges |
+| `make test` | 1,419 s | 6,162 s | lookup 86 passed and 1 known failure; flow table 56 passed; bank unit bench 18 passed |
+| `make elab` | 190 s | 208 s | in the background |
+| `make coverage` | 3 s | 6 s | failed on the two wrappers in the run, passes on its data with their exclusions |
+| `make mutants` | 1,274 s | 5,193 s | run after the CI run, beside formal; lookup 28 killed and 2 waived, flow table 26 killed and 4 proved |
+| `make formal` | 2,172 s | 3,416 s | run after the CI run, beside mutants; every task passed (lookup 2,131 CPU s, `bloom` 1,326; flow table 1,285) |
 
 `make model` (Debian package rumur), `make ct-churn`, `make synth`, `make pnr` and the
 gate-level checks (`make gates`, `make ct-gates`) run outside CI.
@@ -541,8 +538,9 @@ functions.
   macros) is the next thing to try.
 - The gate-level `line_rate` runs on a 4/2/4 netlist only. At 8/4/16 (379,382 cells)
   Verilator did not finish building the cell-level netlist within an hour.
-- The two-core figure of CI is derived, not measured. The clean run above used 6,769 CPU
-  seconds, so two busy cores need at least 57 minutes, within the budget of 100, but
-  `.ci/run` has not been run under two cores. The latest run's test stage alone used 6,257
-  CPU seconds beside a layout run, which on two cores would take 52 minutes by itself, and
-  no complete run of the current checks has been measured.
+- CI does not meet its budget. Its stages used 15,136 CPU seconds on eight cores alone on
+  the machine (test 6,162, mutants 5,193, formal 3,416), against 10,000, which divided over
+  two cores is about 126 minutes, over the limit of 100. On eight cores the stages fit in
+  about 46 minutes of wall time. The two-core figure is derived from the CPU seconds and
+  was not measured, and the CPU time of a job here grows with the load beside it (see
+  Checks), so a two-core run may use less.
