@@ -308,6 +308,16 @@ function cza_ct_req_t chain_creation(int a, ref int id);
   return latency_key(id++, 0, a, a);
 endfunction
 
+// 48 creations in the four chains from first, opening with eight three-step creations in each
+function void chain_burst(int chain_row[$], int first, bit three_step, ref cza_ct_req_t batch[$],
+                          ref int id);
+  batch.delete();
+  if (three_step) begin
+    for (int n = 0; n < 32; n++) batch.push_back(chain_creation(chain_row[first + n / 8], id));
+  end
+  while (batch.size() < 48) batch.push_back(chain_creation(chain_row[first + batch.size() % 4], id));
+endfunction
+
 // latency bound at the build's requests in flight, with and without a command since no
 // request was last in flight
 function int latency_bound(bit commands);
@@ -422,11 +432,7 @@ task test_worst_latency();
     end
     begin
       for (int burst = 0; !commands_done; burst++) begin
-        batch.delete();
-        if (burst == 0) begin
-          for (int n = 0; n < 32; n++) batch.push_back(chain_creation(chain_row[n / 8], id));
-        end
-        while (batch.size() < 48) batch.push_back(chain_creation(chain_row[batch.size() % 4], id));
+        chain_burst(chain_row, 0, burst == 0, batch, id);
         latency_burst(batch);
       end
     end
@@ -448,11 +454,7 @@ task test_worst_latency();
   event_ready_percent = 5;
   bursts = 0;
   while (cycle < phase_end || bursts < 3) begin
-    batch.delete();
-    if (bursts == 0) begin
-      for (int n = 0; n < 32; n++) batch.push_back(chain_creation(chain_row[8 + n / 8], id));
-    end
-    while (batch.size() < 48) batch.push_back(chain_creation(chain_row[8 + batch.size() % 4], id));
+    chain_burst(chain_row, 8, bursts == 0, batch, id);
     latency_burst(batch);
     event_hold = 1'b1;
     wait_cycles(200);
