@@ -94,8 +94,8 @@ export CORE_UTILIZATION = 10
 endif
 
 # units too large for one layout run are built smaller; -G replaces the whole configuration
-# struct, so every field is given
-cza_cfg = cza_pkg::cza_cfg_t'{tuples:$(1), banks:$(2), rows:512, cam_entries:$(3), \
+# struct, so every field is given, and the rows default to the shipped 512
+cza_cfg = cza_pkg::cza_cfg_t'{tuples:$(1), banks:$(2), rows:$(or $(4),512), cam_entries:$(3), \
   bloom_words:128, queue_depth:8, reorder_entries:64, update_interval:16, \
   touched_records:512, relocation_depth:3, default_sets:4096, cmd_fifo_words:64, \
   rsp_fifo_entries:16}
@@ -108,6 +108,10 @@ CFG_cza_overflow_cam = $(call cza_cfg,32,16,4)
 CFG_cza_update_engine = $(call cza_cfg,8,4,16)
 CFG_cza_bloom_counters = $(call cza_cfg,8,4,16)
 CFG_cza_cmd_processor = $(call cza_cfg,4,2,4)
+
+# the entry compare at 256 rows, four slot macros instead of eight, because detailed routing
+# of the shipped 512 rows on a 298 um die ran out of memory
+CFG_cza_entry_compare = $(call cza_cfg,32,16,64,256)
 
 # connection-tracking flow table: its own file list for cza_ct_top and every cza_ct_ unit
 ifneq ($(filter cza_ct_%,$(DESIGN_NAME)),)
