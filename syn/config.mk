@@ -106,8 +106,15 @@ CFG_cza_bank_dispatch = $(call cza_cfg,2,2,64)
 CFG_cza_reorder_resolve = $(call cza_cfg,32,4,64)
 CFG_cza_overflow_cam = $(call cza_cfg,32,16,4)
 CFG_cza_update_engine = $(call cza_cfg,8,4,16)
-CFG_cza_bloom_counters = $(call cza_cfg,8,4,16)
+CFG_cza_bloom_counters = $(call cza_cfg,4,2,4)
 CFG_cza_cmd_processor = $(call cza_cfg,4,2,4)
+
+# the Bloom counters at 4 tuples, four counter macros, with clock tree clusters of at most 20 um
+# instead of 50, because at 8 tuples the macros' clock pins hung on long leaf wires and took
+# the clock up to 512 ps after the flip-flops
+ifeq ($(DESIGN_NAME),cza_bloom_counters)
+export CTS_ARGS += -sink_clustering_max_diameter 20
+endif
 
 # the entry compare at 256 rows, four slot macros instead of eight, because detailed routing
 # of the shipped 512 rows on a 298 um die ran out of memory
