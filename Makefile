@@ -63,39 +63,20 @@ test-ct:
 	COVERAGE=1 bash dv/ct/run_tests.sh || status=1; wait $$unit || status=1; \
 	echo "bank unit bench:"; cat build/ct-unit-bank.log; exit $$status
 
-# merges the data of the last make test, which runs again when its data is missing or stale
-COVERAGE_DATA := build/test/coverage
-COVERAGE_SOURCES := rtl/cza_acl.f rtl/cza_acl_top.sv rtl/pkg rtl/prim rtl/lookup rtl/update \
-  dv/tb dv/tests dv/model dv/unit dv/formal dv/coverage/cza_cover_points.sv dv/run_tests.sh \
-  lint/verilator.vlt
-
 # both blocks are reported even when the first one fails
 coverage:
 	status=0; $(MAKE) --no-print-directory coverage-acl || status=1; \
 	$(MAKE) --no-print-directory coverage-ct || status=1; exit $$status
 
-coverage-acl:
-	@if [ ! -f $(COVERAGE_DATA)/complete ] || \
-	    [ -n "$$(find $(COVERAGE_SOURCES) -type f -newer $(COVERAGE_DATA)/complete 2>/dev/null | head -1)" ]; then \
-	  echo "coverage data missing or older than the sources, running make test-acl"; \
-	  $(MAKE) test-acl; \
-	fi
-	mkdir -p build/coverage
-	verilator_coverage --write build/coverage/merged.dat $(COVERAGE_DATA)/*.dat
-	python3 dv/coverage/report.py build/coverage/merged.dat $(COVERAGE_DATA)/jobs.txt \
-	  | tee build/coverage/report.txt; exit $${PIPESTATUS[0]}
-
-# the flow table's data comes from the coverage run of make test-ct
-CT_COVERAGE_RUN := build/ct-dv/run
-
-coverage-ct:
-	@python3 dv/ct/coverage/report.py --fresh $(CT_COVERAGE_RUN) >/dev/null || { \
-	  echo "flow table coverage data missing or older than the sources, running make test-ct"; \
-	  $(MAKE) test-ct; \
+# merges the data of the last make test-acl or test-ct, which runs again when its data is
+# missing or older than the sources
+coverage-acl coverage-ct: coverage-%:
+	@python3 dv/coverage/report.py --block $* --fresh >/dev/null || { \
+	  echo "$* coverage data missing or older than the sources, running make test-$*"; \
+	  $(MAKE) test-$*; \
 	}
 	mkdir -p build/coverage
-	python3 dv/ct/coverage/report.py $(CT_COVERAGE_RUN) \
-	  | tee build/coverage/ct_report.txt; exit $${PIPESTATUS[0]}
+	python3 dv/coverage/report.py --block $* | tee build/coverage/$*_report.txt; exit $${PIPESTATUS[0]}
 
 elab:
 	mkdir -p build/elab

@@ -253,7 +253,7 @@ Cover points
 With ``COVERAGE=1`` the runner builds every configuration with line, branch and cover point
 coverage (``--coverage-line --coverage-user``) and writes one data file per test into
 ``coverage/`` of its build folder. A run of the whole default list marks the folder
-complete. ``python3 dv/ct/coverage/report.py [RUN_DIR]`` merges the data of the run
+complete. ``python3 dv/coverage/report.py --block ct [RUN_DIR]`` merges the data of the run
 (``build/ct-dv/run`` by default) and fails when the run is missing or incomplete, when a
 file of the design, the testbench or the runner is newer than the run, when a test left no
 data, when a file of ``rtl/ct/`` is below 90 % of its lines or branches, or when a cover

@@ -1,23 +1,97 @@
 #!/usr/bin/env python3
-"""Line, branch and cover-point report of a merged Verilator coverage file."""
+"""Line, branch and cover-point report of a block's last coverage run."""
+import argparse
+import glob
 import os
 import re
+import subprocess
 import sys
 from collections import defaultdict
 
 TARGET = 90.0
 ROOT = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "../.."))
-FILE_LIST = "rtl/cza_acl.f"
-EXCLUSIONS = "dv/coverage/exclusions.txt"
-KNOWN_FAILURES = "dv/tests/known_failures.txt"
-COVER_POINTS = "dv/coverage/cza_cover_points.sv"
 BRANCH_ARMS = {"case", "elsif", "if", "else"}
+
+# the data is stale once a source, a file that a file list names, or a file that one of
+# those includes by path is newer than the run
+BLOCKS = {
+    "acl": {
+        "run": "build/test",
+        "file_list": "rtl/cza_acl.f",
+        "rtl": "rtl/",
+        "exclusions": "dv/coverage/exclusions.txt",
+        "known_failures": "dv/tests/known_failures.txt",
+        "cover_points": "dv/coverage/cza_cover_points.sv",
+        "sources": ["rtl/cza_acl_top.sv", "rtl/pkg", "rtl/prim", "rtl/lookup", "rtl/update",
+                    "dv/tb", "dv/tests", "dv/model", "dv/unit", "dv/formal",
+                    "dv/coverage/cza_cover_points.sv", "dv/run_tests.sh", "lint/verilator.vlt"],
+        "file_lists": ["rtl/cza_acl.f", "dv/tb/cza_tb.f"],
+        "known_by_test_name": False,
+    },
+    "ct": {
+        "run": "build/ct-dv/run",
+        "file_list": "rtl/ct/cza_ct.f",
+        "rtl": "rtl/ct/",
+        "exclusions": "dv/ct/coverage/exclusions.txt",
+        "known_failures": "dv/ct/tests/known_failures.txt",
+        "cover_points": "dv/ct/coverage/cza_ct_cover_points.sv",
+        "sources": ["dv/ct/run_tests.sh", "dv/ct/model", "dv/ct/tests"],
+        "file_lists": ["rtl/ct/cza_ct.f", "dv/ct/tb/cza_ct_tb.f"],
+        "known_by_test_name": True,
+    },
+}
+
 problems = []
 
 
 def problem(message):
     problems.append(message)
     print("ERROR " + message)
+
+
+def fail(message):
+    problem(message)
+    finish()
+
+
+def finish():
+    if problems:
+        print(f"COVERAGE FAIL: {len(problems)} problems")
+        sys.exit(1)
+    print("COVERAGE PASS")
+
+
+def list_entries(file_list):
+    with open(file_list) as handle:
+        for text in handle:
+            text = text.split("//")[0].strip()
+            if text:
+                yield text[len("+incdir+"):] if text.startswith("+incdir+") else text
+
+
+def sources(block):
+    found = block["sources"] + block["file_lists"]
+    for file_list in block["file_lists"]:
+        found += [entry for entry in list_entries(file_list) if entry not in found]
+    for source in found:
+        if source.endswith((".sv", ".svh")) and os.path.isfile(source):
+            with open(source) as handle:
+                for name in re.findall(r'^\s*`include\s+"([^"]+)"', handle.read(), re.M):
+                    if os.path.isfile(name) and name not in found:
+                        found.append(name)
+    return found
+
+
+def newer_sources(block, stamp):
+    limit = os.path.getmtime(stamp)
+    found = []
+    for source in sources(block):
+        if not os.path.exists(source):
+            fail(f"{source} is missing")
+        paths = [source] if os.path.isfile(source) else \
+            [os.path.join(folder, name) for folder, _, names in os.walk(source) for name in names]
+        found += [path for path in paths if os.path.getmtime(path) > limit]
+    return sorted(found)
 
 
 def expand(lines):
@@ -70,38 +144,38 @@ def region_end(source_lines, line, text):
     return 0
 
 
-def read_exclusions():
+def read_exclusions(path):
     # file | line | text of that line | reason; a line of "-" stands for the whole file
     excluded = defaultdict(set)
     entries = []
     whole = set()
-    with open(os.path.join(ROOT, EXCLUSIONS)) as handle:
+    with open(path) as handle:
         for number, text in enumerate(handle, 1):
             if not text.strip() or text.startswith("#"):
                 continue
             parts = [part.strip() for part in text.split(" | ")]
             if len(parts) < 4 or not (parts[1].isdigit() or parts[1] == "-") or not parts[-1]:
-                problem(f"{EXCLUSIONS}:{number}: expected file | line | text | reason")
+                problem(f"{path}:{number}: expected file | line | text | reason")
                 continue
             name, line, expected = parts[0], parts[1], " | ".join(parts[2:-1])
             if line == "-":
-                if not os.path.isfile(os.path.join(ROOT, name)):
-                    problem(f"{EXCLUSIONS}:{number}: no file {name}")
+                if not os.path.isfile(name):
+                    problem(f"{path}:{number}: no file {name}")
                 whole.add(name)
                 continue
             line = int(line)
             try:
-                with open(os.path.join(ROOT, name)) as source:
+                with open(name) as source:
                     source_lines = source.read().splitlines()
             except OSError:
-                problem(f"{EXCLUSIONS}:{number}: cannot read {name}")
+                problem(f"{path}:{number}: cannot read {name}")
                 continue
             if line > len(source_lines) or source_lines[line - 1].strip() != expected:
-                problem(f"{EXCLUSIONS}:{number}: {name}:{line} does not read {expected!r}")
+                problem(f"{path}:{number}: {name}:{line} does not read {expected!r}")
                 continue
             last = region_end(source_lines, line, expected)
             if not last:
-                problem(f"{EXCLUSIONS}:{number}: no end of the block at {name}:{line}")
+                problem(f"{path}:{number}: no end of the block at {name}:{line}")
                 continue
             span = set(range(line, last + 1))
             excluded[name] |= span
@@ -109,17 +183,18 @@ def read_exclusions():
     return excluded, entries, whole
 
 
-def check_data_files(jobs_path):
-    with open(KNOWN_FAILURES) as handle:
+def check_data_files(block, data):
+    with open(block["known_failures"]) as handle:
         known = {text.split()[0] for text in handle if text.strip() and not text.startswith("#")}
+    jobs_path = os.path.join(data, "jobs.txt")
     with open(jobs_path) as handle:
-        labels = [text.split()[1] for text in handle if text.strip()]
-    if not labels:
+        jobs = [text.split()[:2] for text in handle if text.strip()]
+    if not jobs:
         problem(f"{jobs_path}: no test listed")
-    for label in labels:
-        if os.path.isfile(os.path.join(os.path.dirname(jobs_path), label + ".dat")):
+    for name, label in jobs:
+        if os.path.isfile(os.path.join(data, label + ".dat")):
             continue
-        if label in known:
+        if label in known or (block["known_by_test_name"] and name in known):
             print(f"note: no coverage data from {label}, a known failure")
         else:
             problem(f"no coverage data from {label}")
@@ -133,16 +208,12 @@ def figure_text(hit, total):
     return f"{percent(hit, total):5.1f}% {hit:4}/{total:<4}" if total else f"{'-':>6} {hit:4}/{total:<4}"
 
 
-def main():
-    if len(sys.argv) != 3:
-        sys.exit("usage: report.py MERGED_DAT JOBS_TXT")
-    merged, jobs_path = (os.path.abspath(path) for path in sys.argv[1:])
-    os.chdir(ROOT)
-    check_data_files(jobs_path)
+def report(block, merged):
     points = read_points(merged)
-    excluded, entries, whole = read_exclusions()
-    with open(FILE_LIST) as handle:
-        rtl_files = [os.path.normpath(text.strip()) for text in handle if text.strip().endswith(".sv")]
+    exclusions = block["exclusions"]
+    excluded, entries, whole = read_exclusions(exclusions)
+    rtl_files = [os.path.normpath(name) for name in list_entries(block["file_list"])
+                 if name.endswith(".sv") and name.startswith(block["rtl"])]
 
     for kind in ("line", "branch", "user"):
         if not any(point["t"] == kind for point in points):
@@ -154,7 +225,7 @@ def main():
     used = defaultdict(int)
     for point in points:
         name = point["f"]
-        if point["t"] not in ("line", "branch") or not name.startswith("rtl/") or name in whole:
+        if point["t"] not in ("line", "branch") or not name.startswith(block["rtl"]) or name in whole:
             continue
         line = int(point["l"])
         spans = expand(point["S"]) if point.get("S") else set()
@@ -169,7 +240,7 @@ def main():
             arm_counts[name][(line, point.get("n"), point["o"])] += point["count"]
     for number, name, _ in entries:
         if not used[number]:
-            problem(f"{EXCLUSIONS}:{number}: excludes no point of {name}")
+            problem(f"{exclusions}:{number}: excludes no point of {name}")
 
     print(f"{'file':46} {'lines':>15} {'branches':>15}")
     totals = [0, 0, 0, 0]
@@ -178,7 +249,7 @@ def main():
         lines = line_counts.get(name, {})
         arms = arm_counts.get(name, {})
         if name in whole:
-            print(f"{name:46} not counted, see {EXCLUSIONS}")
+            print(f"{name:46} not counted, see {exclusions}")
             continue
         if not lines:
             problem(f"no coverage points in {name}")
@@ -208,15 +279,16 @@ def main():
         print("  " + text)
 
     # cover points, summed over builds
+    cover_points = block["cover_points"]
     covers = defaultdict(int)
     for point in points:
         if point["t"] == "user":
             covers[(point["f"], int(point["l"]), point["o"])] += point["count"]
-    if os.path.isfile(COVER_POINTS):
-        if not any(name == COVER_POINTS for name, _, _ in covers):
-            problem(f"no cover point of {COVER_POINTS} in {merged}")
+    if os.path.isfile(cover_points):
+        if not any(name == cover_points for name, _, _ in covers):
+            problem(f"no cover point of {cover_points} in {merged}")
     else:
-        problem(f"{COVER_POINTS} is missing")
+        problem(f"{cover_points} is missing")
     print(f"\n{'cover point':60} {'hits':>10}")
     for (name, line, label), count in sorted(covers.items()):
         print(f"{label + ' (' + name + ':' + str(line) + ')':60} {count:10}")
@@ -225,10 +297,40 @@ def main():
     for text in missed:
         problem(f"cover point not hit: {text}")
 
-    if problems:
-        print(f"COVERAGE FAIL: {len(problems)} problems")
-        sys.exit(1)
-    print("COVERAGE PASS")
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--block", required=True, choices=sorted(BLOCKS))
+    parser.add_argument("--fresh", action="store_true",
+                        help="only check that the run is complete and newer than the sources")
+    parser.add_argument("run", nargs="?", help="the runner's output folder")
+    arguments = parser.parse_args()
+    block = BLOCKS[arguments.block]
+    run = os.path.abspath(arguments.run) if arguments.run else os.path.join(ROOT, block["run"])
+    os.chdir(ROOT)
+
+    data = os.path.join(run, "coverage")
+    stamp = os.path.join(data, "complete")
+    if not os.path.isfile(stamp):
+        fail(f"no complete coverage run in {data}, run make test-{arguments.block}")
+    stale = newer_sources(block, stamp)
+    if stale:
+        fail(f"coverage data in {data} is older than {len(stale)} source files, first {stale[0]}")
+    if arguments.fresh:
+        print(f"coverage data in {data} is complete and newer than the sources")
+        return
+    if not os.path.isfile(os.path.join(data, "jobs.txt")):
+        fail(f"no list of the tests of the run in {data}")
+    inputs = sorted(glob.glob(os.path.join(data, "*.dat")))
+    if not inputs:
+        fail(f"no coverage data files in {data}")
+
+    check_data_files(block, data)
+    merged = os.path.join(run, "merged.dat")
+    if subprocess.run(["verilator_coverage", "--write", merged] + inputs).returncode != 0:
+        fail(f"verilator_coverage could not merge the data in {data}")
+    report(block, merged)
+    finish()
 
 
 if __name__ == "__main__":
