@@ -126,70 +126,68 @@ pnr:
 	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl
 	python3 syn/report.py layout $(PNR_HOME)/reports/asap7/$(DESIGN_NAME)/base $(DESIGN_NAME)
 
-# gate-level checks on a reduced build, because the shipped netlist is too large to simulate.
-# it keeps the shipped rows, Bloom words and default sets, so every RAM still maps to a macro
+# gate-level checks on reduced builds, because the shipped netlists are too large to simulate.
+# the lookup engine's keeps the shipped rows, Bloom words and default sets, so every RAM still
+# maps to a macro
 GATE_TUPLES ?= 4
 GATE_BANKS ?= 2
 GATE_CAM ?= 4
-GATE_DIR := build/gate/$(GATE_TUPLES)_$(GATE_BANKS)_$(GATE_CAM)
-GATE_NETLIST := $(GATE_DIR)/synth/results/asap7/cza_gate_top/base/1_2_yosys.v
-GATE_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-  WORK_HOME=$(CURDIR)/$(GATE_DIR)/synth NUM_CORES=2 DESIGN_NAME=cza_gate_top \
-  CZA_FILE_LIST=$(CURDIR)/$(GATE_DIR)/synth.f \
-  VERILOG_TOP_PARAMS="TUPLES $(GATE_TUPLES) BANKS $(GATE_BANKS) CAM_ENTRIES $(GATE_CAM)"
-GATE_ENV = GATE_DIR=$(GATE_DIR) GATE_NETLIST=$(GATE_NETLIST) FLOW_HOME=$(FLOW_HOME) \
-  GATE_TUPLES=$(GATE_TUPLES) GATE_BANKS=$(GATE_BANKS) GATE_CAM=$(GATE_CAM)
 
-# both checks run even when the first one fails
-gates: gate-synth
-	status=0; $(MAKE) gate-sim || status=1; $(MAKE) gate-reset || status=1; exit $$status
-
-gate-synth:
-	mkdir -p $(GATE_DIR)
-	{ sed -e 's|//.*||' $(FILES); echo dv/gate/cza_gate_top.sv; } | awk 'NF' >$(GATE_DIR)/synth.f
-	$(GATE_FLOW) synth
-	grep -i "cells" $(GATE_DIR)/synth/reports/asap7/cza_gate_top/base/synth_stat.txt | head -1
-
-gate-sim:
-	$(GATE_ENV) bash dv/gate/run_sim.sh
-
-gate-reset:
-	$(GATE_ENV) bash dv/gate/run_reset.sh
-
-# the flow table's gate-level checks on 2 banks of 64 rows with an event FIFO of 16. the proof
-# build's 4 rows and 4 event FIFO entries are below the simulated range and fail bound checks of
-# the RTL testbench. a way RAM of 64 rows still maps to macros, in the low words of one macro row
+# the flow table's runs on 2 banks of 64 rows with an event FIFO of 16. the proof build's 4
+# rows and 4 event FIFO entries are below the simulated range and fail bound checks of the RTL
+# testbench. a way RAM of 64 rows still maps to macros, in the low words of one macro row
 CT_GATE_BANKS ?= 2
 CT_GATE_ROWS ?= 64
 CT_GATE_EVENTS ?= 16
 CT_GATE_INFLIGHT ?= 64
-CT_GATE_DIR := build/ct-gate/$(CT_GATE_BANKS)_$(CT_GATE_ROWS)_$(CT_GATE_EVENTS)_$(CT_GATE_INFLIGHT)
-CT_GATE_NETLIST := $(CT_GATE_DIR)/synth/results/asap7/cza_ct_gate_top/base/1_2_yosys.v
-CT_GATE_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-  WORK_HOME=$(CURDIR)/$(CT_GATE_DIR)/synth NUM_CORES=2 DESIGN_NAME=cza_ct_gate_top \
-  CZA_FILE_LIST=$(CURDIR)/$(CT_GATE_DIR)/synth.f \
-  VERILOG_TOP_PARAMS="BANKS $(CT_GATE_BANKS) ROWS $(CT_GATE_ROWS) EVENT_FIFO $(CT_GATE_EVENTS) INFLIGHT $(CT_GATE_INFLIGHT)"
-CT_GATE_ENV = CT_GATE_DIR=$(CT_GATE_DIR) CT_GATE_NETLIST=$(CT_GATE_NETLIST) FLOW_HOME=$(FLOW_HOME) \
-  CT_GATE_BANKS=$(CT_GATE_BANKS) CT_GATE_ROWS=$(CT_GATE_ROWS) CT_GATE_EVENTS=$(CT_GATE_EVENTS) \
-  CT_GATE_INFLIGHT=$(CT_GATE_INFLIGHT)
+
+gates gate-synth gate-sim gate-reset: BLOCK := acl
+ct-gates ct-gate-synth ct-gate-sim ct-gate-reset: BLOCK := ct
+
+GATE_acl := gate
+GATE_DIR_acl := build/gate/$(GATE_TUPLES)_$(GATE_BANKS)_$(GATE_CAM)
+GATE_TOP_acl := cza_gate_top
+GATE_FILES_acl := $(FILES) dv/gate/cza_gate_top.sv
+GATE_PARAMS_acl := TUPLES=$(GATE_TUPLES) BANKS=$(GATE_BANKS) CAM_ENTRIES=$(GATE_CAM)
+
+GATE_ct := ct-gate
+GATE_DIR_ct := build/ct-gate/$(CT_GATE_BANKS)_$(CT_GATE_ROWS)_$(CT_GATE_EVENTS)_$(CT_GATE_INFLIGHT)
+GATE_TOP_ct := cza_ct_gate_top
+GATE_FILES_ct := $(CT_FILES) dv/ct/gate/cza_ct_gate_top.sv
+GATE_PARAMS_ct := BANKS=$(CT_GATE_BANKS) ROWS=$(CT_GATE_ROWS) EVENT_FIFO=$(CT_GATE_EVENTS) \
+  INFLIGHT=$(CT_GATE_INFLIGHT)
+
+GATE_DIR = $(GATE_DIR_$(BLOCK))
+GATE_TOP = $(GATE_TOP_$(BLOCK))
+GATE_PARAMS = $(GATE_PARAMS_$(BLOCK))
+GATE_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  WORK_HOME=$(CURDIR)/$(GATE_DIR)/synth NUM_CORES=2 DESIGN_NAME=$(GATE_TOP) \
+  CZA_FILE_LIST=$(CURDIR)/$(GATE_DIR)/synth.f VERILOG_TOP_PARAMS="$(subst =, ,$(GATE_PARAMS))"
+GATE_ENV = GATE_DIR=$(GATE_DIR) GATE_NETLIST=$(GATE_DIR)/synth/results/asap7/$(GATE_TOP)/base/1_2_yosys.v \
+  GATE_PARAMS="$(GATE_PARAMS)" FLOW_HOME=$(FLOW_HOME)
 
 # both checks run even when the first one fails
+gates: gate-synth
 ct-gates: ct-gate-synth
-	status=0; $(MAKE) ct-gate-sim || status=1; $(MAKE) ct-gate-reset || status=1; exit $$status
+gates ct-gates:
+	status=0; $(MAKE) $(GATE_$(BLOCK))-sim || status=1; $(MAKE) $(GATE_$(BLOCK))-reset || status=1; \
+	exit $$status
 
-# the last cell count of the report is the design total, also in a hierarchical report
-ct-gate-synth:
-	mkdir -p $(CT_GATE_DIR)
-	{ sed -e 's|//.*||' $(CT_FILES); echo dv/ct/gate/cza_ct_gate_top.sv; } | awk 'NF' >$(CT_GATE_DIR)/synth.f
-	$(CT_GATE_FLOW) synth
+# the file list is written out with the gate top, and the last cell count of the report is
+# the design total, also in a hierarchical report
+gate-synth ct-gate-synth:
+	mkdir -p $(GATE_DIR)
+	{ sed -e 's|//.*||' $(firstword $(GATE_FILES_$(BLOCK))); echo $(lastword $(GATE_FILES_$(BLOCK))); } \
+	  | awk 'NF' >$(GATE_DIR)/synth.f
+	$(GATE_FLOW) synth
 	awk '/ cells$$/ {count = $$1} END {if (count == "") exit 1; print "cells:", count}' \
-	  $(CT_GATE_DIR)/synth/reports/asap7/cza_ct_gate_top/base/synth_stat.txt
+	  $(GATE_DIR)/synth/reports/asap7/$(GATE_TOP)/base/synth_stat.txt
 
-ct-gate-sim:
-	$(CT_GATE_ENV) bash dv/ct/gate/run_sim.sh
+gate-sim ct-gate-sim:
+	$(GATE_ENV) bash dv/gate/run_sim.sh $(BLOCK)
 
-ct-gate-reset:
-	$(CT_GATE_ENV) bash dv/ct/gate/run_reset.sh
+gate-reset ct-gate-reset:
+	$(GATE_ENV) bash dv/gate/run_reset.sh $(BLOCK)
 
 clean:
 	rm -rf build

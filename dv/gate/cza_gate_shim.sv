@@ -43,7 +43,7 @@ module cza_acl_top
     cfg = CZA_CFG_SHIPPED;
     cfg.tuples = `CZA_GATE_TUPLES;
     cfg.banks = `CZA_GATE_BANKS;
-    cfg.cam_entries = `CZA_GATE_CAM;
+    cfg.cam_entries = `CZA_GATE_CAM_ENTRIES;
     return cfg;
   endfunction
 

@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 set -euo pipefail
 cd "$(dirname "$0")/../.."
-source dv/gate/gate_common.sh
+source dv/gate/gate_common.sh "${1:-}"
 netlist_ready
 
 cell_dir=$FLOW_HOME/platforms/asap7/verilog/stdcell
@@ -13,15 +13,15 @@ shopt -u nullglob
 out=$GATE_DIR/reset
 cycles=${CYCLES:-1000}
 mkdir -p "$out"
-rm -f "$out/sim.vvp"
+rm -f "$out/sim.vvp" "$out/${name}_ports.svh"
 
-python3 dv/gate/reset_ports.py "$GATE_NETLIST" rtl/pkg/cza_pkg.sv "$out/cza_gate_ports.svh" \
-  || fail "port header"
+python3 dv/gate/reset_ports.py "$block" "$GATE_NETLIST" "$out/${name}_ports.svh" || fail "port header"
 
+# Icarus keeps four-valued state, so every flop and macro word starts unknown
 SECONDS=0
 status=0
 timeout "${BUILD_TIMEOUT:-1800}" iverilog -g2012 -o "$out/sim.vvp" -I "$out" \
-  -s cza_gate_reset_tb dv/gate/cza_gate_reset_tb.sv "$GATE_NETLIST" "${cell_models[@]}" \
+  -s "${name}_reset_tb" "$folder/${name}_reset_tb.sv" "$GATE_NETLIST" "${cell_models[@]}" \
   "${macro_models[@]}" >"$out/build.log" 2>&1 || status=$?
 [ "$status" -ne 124 ] || fail "Icarus build: time-out after ${BUILD_TIMEOUT:-1800}s"
 [ "$status" -eq 0 ] || fail "Icarus build (see $out/build.log)"
@@ -31,9 +31,9 @@ SECONDS=0
 status=0
 timeout "${RUN_TIMEOUT:-1800}" vvp -n "$out/sim.vvp" +CYCLES="$cycles" >"$out/reset.log" 2>&1 || status=$?
 echo "run ${SECONDS}s"
-grep "^ERROR\|^key_ready" "$out/reset.log" || true
+grep "^ERROR\|rose\|^STATE" "$out/reset.log" || true
 [ "$status" -ne 124 ] || fail "reset check: wall-clock time-out (see $out/reset.log)"
 if [ "$status" -ne 0 ] || ! grep -q "^TEST PASS" "$out/reset.log" || grep -q "^TEST FAIL" "$out/reset.log"; then
   fail "reset check (see $out/reset.log)"
 fi
-echo "PASS control outputs known for $cycles cycles after reset on the $GATE_TUPLES/$GATE_BANKS/$GATE_CAM netlist"
+echo "PASS $(sed -n 's/^TEST PASS [a-z_]*: //p' "$out/reset.log") after reset on the $build_name netlist"

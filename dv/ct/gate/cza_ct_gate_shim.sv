@@ -44,7 +44,7 @@ module cza_ct_top
     cfg = CT_CFG_SHIPPED;
     cfg.banks = `CZA_CT_GATE_BANKS;
     cfg.rows = `CZA_CT_GATE_ROWS;
-    cfg.event_fifo_entries = `CZA_CT_GATE_EVENTS;
+    cfg.event_fifo_entries = `CZA_CT_GATE_EVENT_FIFO;
     cfg.inflight = `CZA_CT_GATE_INFLIGHT;
     return cfg;
   endfunction
