@@ -1006,3 +1006,256 @@ Limits of the testbench
   holds values that no reset has cleared. At time zero in Verilator an output can still
   hold its random value before the first clock edge when the synchronised reset starts
   low, because no reset edge is seen.
+
+Sign-off
+========
+
+The flow table is signed off by the checks of CI and, outside CI, by ``make model``,
+``make ct-churn``, ``make synth``, ``make pnr`` and ``make ct-gates``. The block is not
+released yet. The CI stages cover both blocks, and their figures are given in the
+verification document of the lookup engine, *Sign-off*.
+
+Coverage and proofs
+-------------------
+
+The tests reach 100 % of the 1,570 lines and 625 branches of ``rtl/ct/``, with the
+exclusions and their reasons in ``dv/ct/coverage/exclusions.txt``, and hit 93 of the 93
+cover points above. Four of them are hit only once or twice, each by a single command or
+packet whose outcome does not depend on timing: insert answering FULL, an invalid ACK with
+loose pickup off, and delete and set mark answering NOT_FOUND.
+
+Every task of the default proof list passes: five bounded checks at depths 9 to 26 and the
+three latency lemmas by k-induction at k=14, 3 and 2. What the bounded tasks leave out is
+listed under *Reach of the bounds*. The specification's result latency bound is not proved,
+and the bound that the lemmas give is derived under *Result latency*.
+
+Synthesis
+---------
+
+The units below are synthesized with ``make synth DESIGN_NAME=<unit>`` and timed at the slow
+corner at 575 MHz before placement.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 18 58
+
+   * - unit
+     - worst slack
+     - size
+   * - ``cza_ct_bank``
+     - +34.4 ps, total 0
+     - 219,117 cells, 12 macros (fakeram7_256x256), 58,619.5 um2
+   * - ``cza_ct_top``
+     - +42.9 ps, total 0
+     - 2,052,206 cells, 96 macros, 524,192 um2, of a build before the three-step relocation
+       and the event FIFO's macros
+   * - ``cza_ct_event_fifo``
+     - +984.1 ps
+     - 5,497 cells, 6 macros (fakeregfile_128x64)
+   * - ``cza_ct_packet_queue``
+     - +1,056.4 ps
+     - 14,519 cells, 2,210.5 um2
+   * - ``cza_ct_cmd_fifo``
+     - +934.2 ps
+     - 11,702 cells, 1,597.7 um2
+   * - ``cza_ct_bank_update``
+     - misses 575 MHz by 15.7 ps
+     - alone, on a port-to-port path (below)
+
+``cza_ct_top`` was not synthesized again after the three-step relocation, which adds about
+31,000 cells per bank, and the event FIFO's move onto macros, which removes about 160,000.
+
+The bank's worst path runs from the tick input through the relocation's expiry test into
+the event queue. Five paths of the bank are reported by name in
+``syn/ct_paths.tcl``, which fails when one of its patterns or paths no longer matches. It
+runs on a synthesis folder through the flow's ``run`` target (``make -f
+$FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/config.mk WORK_HOME=<SYNTH_HOME>
+DESIGN_NAME=cza_ct_bank run RUN_SCRIPT=$PWD/syn/ct_paths.tcl``). Every one has positive
+slack in the bank run:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 76 24
+
+   * - path
+     - slack (ps)
+   * - relocation start to issue and on to the way RAM enables
+     - +612.3
+   * - relocation start to issue and on to the queue pop
+     - +542.8
+   * - issue stage, from its packet input to the RAM enables
+     - +510.9
+   * - update stage to the write enable
+     - +312.3
+   * - update stage into the write-back rows
+     - +318.6
+   * - compare stage
+     - +1,035.1
+   * - aging, through the expiry test into the write-back rows
+     - +431.3
+   * - the same expiry test into the event batch, traced on its own
+     - +541.6
+
+These slacks rest on a few choices in the bank. The issue stage checks the hazards of each
+kind of candidate on its own and chooses last, so the RAM addresses and the has-room flags do
+not wait for the choice. Every scan row pair loads the expiry batch, so the expiry test does
+not drive its load enables. The update stage selects and writes slots with one-hot selects.
+The relocation's outcome selects among occupancy sums formed without it, with no change of
+cycle, and the relocation tests every slot it reads before the path picks its entry.
+
+The bank's update unit synthesized alone (``make synth DESIGN_NAME=cza_ct_bank_update``)
+misses 575 MHz by 15.7 ps on a path from its rows input through the TCP table to its write
+enable. The path runs from port to port, and the unit run charges 350 ps at each port. In
+the bank the same path is timed from the registers that drive it.
+
+Unit layouts
+------------
+
+The units are laid out with the lookup engine's flow, ``syn/config.mk`` and
+``syn/constraints.sdc`` (``make pnr DESIGN_NAME=<unit>``). The bank engine (218,802 cells)
+is a wrapper of pieces, each a module that can be laid out alone: the read and compare stage
+with the twelve way RAM macros (``cza_ct_bank_read``), the row forwarding of one way
+(``cza_ct_bank_forward``, one instance per way), the pipeline registers
+(``cza_ct_bank_stages``), the retirement (``cza_ct_bank_retire``), and the issue, has-room,
+update, relocation and event units. The relocation is in turn a wrapper of its probe search
+(``cza_ct_relocate_search``), step control (``cza_ct_relocate_steps``), resident move
+(``cza_ct_relocate_resident``), second and third levels (``cza_ct_relocate_levels``) and the
+far rows of one way (``cza_ct_relocate_far``). The registers hold the hash matrix in two
+slices of its output bits (``cza_ct_hash_matrix``, 20,872 cells each) beside the control
+registers (``cza_ct_control_regs``). The dispatcher's input buffer and every bank queue are
+one module (``cza_ct_packet_queue``, 14,519 cells and 768 port bits at the shipped depth of
+8), and so is the front end's command FIFO (``cza_ct_cmd_fifo``, 11,702 cells). The
+dispatcher and the event path are built with two banks (``cza_ct_cfg`` in
+``syn/config.mk``).
+
+All 15 units and pieces below met timing at both corners.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 19 25 9 19 16 12
+
+   * - unit
+     - build
+     - cells
+     - setup WC / BC (ps)
+     - hold WC / BC (ps)
+     - result
+   * - ``cza_ct_aging``
+     - shipped
+     - 1,065
+     - +962.8 / +1,195.5
+     - +24.3 / +31.9
+     - met
+   * - ``cza_ct_cmd_parser``
+     - shipped
+     - 1,958
+     - +816.1 / +953.5
+     - +90.4 / +36.0
+     - met
+   * - ``cza_ct_counters``
+     - shipped
+     - 3,037
+     - +1,096.4 / +1,302.4
+     - +24.5 / +25.8
+     - met
+   * - ``cza_ct_cmd_flush``
+     - shipped
+     - 2,822
+     - +311.3 / +907.1
+     - +77.5 / +38.9
+     - met
+   * - ``cza_ct_bank_stages``
+     - piece of the bank, shipped
+     - 11,136
+     - +438.5 / +675.7
+     - +36.5 / +28.3
+     - met
+   * - ``cza_ct_bank_retire``
+     - piece of the bank, shipped
+     - 3,976
+     - +488.2 / +970.3
+     - +23.6 / +29.3
+     - met
+   * - ``cza_ct_room_flags``
+     - piece of the bank, shipped
+     - 3,840
+     - +939.0 / +1,167.4
+     - +98.3 / +34.4
+     - met
+   * - ``cza_ct_relocate_steps``
+     - piece of the relocation, shipped
+     - 4,853
+     - +321.6 / +676.4
+     - +59.9 / +31.4
+     - met
+   * - ``cza_ct_bank_issue``
+     - piece of the bank, shipped
+     - 5,594
+     - +10.9 / +552.9
+     - +88.2 / +54.2
+     - met
+   * - ``cza_ct_intake``
+     - shipped
+     - 4,228
+     - +750.6 / +912.1
+     - +52.8 / +35.6
+     - met
+   * - ``cza_ct_axil``
+     - shipped
+     - 565
+     - +1,077.4 / +1,244.5
+     - +43.1 / +32.8
+     - met
+   * - ``cza_ct_cmd_decode``
+     - piece of the command processor, shipped, no flip-flops
+     - 327
+     - +574.0 / +820.6
+     - +20.0 / +20.0
+     - met
+   * - ``cza_ct_tcp``
+     - TCP table of the update stage, no flip-flops
+     - 164
+     - +604.8 / +842.8
+     - +92.9 / +53.3
+     - met
+   * - ``cza_ct_maint_slot``
+     - one bank's maintenance slot of the dispatcher
+     - 50
+     - +950.6 / +998.6
+     - +83.0 / +52.3
+     - met
+   * - ``cza_ct_sum_tree``
+     - the counters' instance, 8 one-bit values
+     - 66
+     - +1,230.8 / +1,312.7
+     - +67.4 / +34.4
+     - met
+
+Every met run ended with every net routed and no router DRC violation.
+
+Most of the units have no layout yet: the bank's read stage with its way RAMs, its row
+forwarding, update and event units, four of the relocation's five pieces, the keyed hash,
+the in-order resolve, the event path and event FIFO, the command processor, the response
+FIFO, the control registers, the matrix slice, the dispatcher's packet queue and the command
+FIFO. Each is below 40,000 cells at the build that ``syn/config.mk`` gives it, and they wait
+in the layout queue behind the lookup engine's runs. The dispatcher (43,648 cells with two
+banks) and the command front end are wrappers of such pieces, and the logic that joins them
+has no layout of its own. The command processor's key hash is placed in the top, which
+leaves the processor 7,567 port bits on 15,252 cells (``make synth
+DESIGN_NAME=cza_ct_cmd_proc``). Its core is set to 4 percent like the lookup engine's bank
+channel, whose routing of 7,590 port bits at that size peaked at about 22 GB.
+
+Netlist checks on the current design
+------------------------------------
+
+Neither netlist check has passed on the current design. ``make ct-gate-synth`` gives
+624,895 cells, and the Verilator build of the traffic test was stopped in its front end
+after 12 minutes at 15.5 GB and rising, with a layout run beside it. The build needs the
+machine to itself or a smaller netlist. The best figures come from earlier netlists of the
+same build. ``make ct-gate-sim`` passed on the netlist of a commit before the three-step
+relocation, the bank's split and the event FIFO's macros, at 0.998 results per clock and at
+most 25 cycles. ``make ct-gate-reset`` passed on a netlist of 640,052 cells with the
+three-step relocation, before the bank's retirement change and the split of the relocation
+and the registers into pieces. Every control output was known and quiet in all 1,000
+cycles, the payloads were known whenever valid, and the request port was ready 68 cycles
+after reset.

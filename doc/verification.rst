@@ -464,3 +464,319 @@ the CI stages that run beside the formal stage, and it adds about 200 CPU second
 run of about 6,800. Deeper runs slow down quickly: with two runs side by side, step 16
 alone took more than five minutes, and a depth-18 run had not finished after 19 minutes. The cover task ``bloom_check_reached`` (depth 45)
 stays out of the default list and of CI, and it was not rerun.
+
+Sign-off
+========
+
+The lookup engine is signed off by the checks of CI and, outside CI, by ``make model``,
+``make synth``, ``make pnr`` and ``make gates``. This chapter gives how each is run and its
+current figures.
+
+Checks in CI
+------------
+
+``bash .ci/run`` starts ``make formal`` and ``make elab`` in the background, runs ``make
+lint``, ``make test``, ``make coverage`` and ``make mutants`` one after another, and then
+collects the two background stages. Each stage prints its wall time and the CPU seconds of
+all its processes on a ``ci:`` line, and a failure in any of them fails CI. Every stage
+covers both blocks. CI runs every formal task of the lookup engine except the engine-level
+Bloom cover task, with the ``bloom`` task bounded at depth 15, and the flow table's default
+proof list.
+
+``make test`` runs the lookup engine's suite, then the flow table's suite with the bank's
+unit bench beside it, and each prints a line ``N passed, N failed``. Both runners build each
+testbench configuration once, with line and branch coverage and the cover points, and run
+every line of their list (``dv/tests/tests.txt``, ``dv/ct/tests/tests.txt``) with
+assertions on and random initial state. The lookup engine's runner also runs its two unit
+benches. Builds, compiles and tests share one job pool (``JOBS``, by default the number of
+cores), and the lookup engine's tests start longest first, by the CPU seconds kept in
+``dv/tests/test_times.txt``. Every top-level build compiles its simulation code with
+``-O1`` except the lookup engine's proof build, and every coverage build compiles its
+start-up code with ``-O0``. The testbench configuration ``dv/tb/cza_tb.vlt`` keeps the entry
+compare's inputs as variables and the FIFO as a module of its own, so that Verilator emits
+one copy of the entry-compare code for all 16 banks.
+
+CI must use at most 10,000 CPU seconds, which is 100 minutes on two cores. The latest run
+of ``.ci/run`` was made on a clean clone with an empty HOME, on eight cores. Lint, test and
+elab passed in it. Its coverage stage failed on the flow table's two FIFO wrappers, which
+carry no coverage points, and with their exclusions the coverage report passes on the same
+run's data. The mutant and formal stages were run after it in the same clone, side by side
+as in CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 12 58
+
+   * - stage
+     - wall (s)
+     - CPU (s)
+     - notes
+   * - ``make lint``
+     - 49
+     - 152
+     - both blocks, shipped builds and ranges
+   * - ``make test``
+     - 1,419
+     - 6,162
+     - lookup 86 passed and 1 known failure, flow table 56 passed, bank unit bench 18
+       passed
+   * - ``make elab``
+     - 190
+     - 208
+     - in the background
+   * - ``make coverage``
+     - 3
+     - 6
+     - failed on the two wrappers in the run, passes on its data with their exclusions
+   * - ``make mutants``
+     - 1,274
+     - 5,193
+     - run after the CI run, beside formal; lookup 28 killed and 2 waived, flow table 26
+       killed and 4 proved
+   * - ``make formal``
+     - 2,172
+     - 3,416
+     - run after the CI run, beside mutants; every task passed (lookup 2,131 CPU s,
+       ``bloom`` 1,326; flow table 1,285)
+
+The stages together used 15,136 CPU seconds, so the budget is not met. Divided over two
+cores that is about 126 minutes, over the 100-minute limit. That figure is derived from the
+CPU seconds and was not measured under two cores. On eight cores the stages fit in about 46
+minutes of wall time. The test stage's simulations used 2,303 CPU seconds (lookup engine
+1,023, flow table 1,125, bank unit bench 155), so about 3,860 went to the 16 testbench
+builds.
+
+Coverage
+--------
+
+``make coverage`` merges the data of the last run of each block and checks it against the
+targets, with the exclusions and their reasons in ``dv/coverage/exclusions.txt`` and
+``dv/ct/coverage/exclusions.txt``. It runs a block's suite first when its data is missing or
+older than its sources. Over all tests the lookup engine reaches 99.9 % of its RTL lines
+(1,543 of 1,544, every file at least 99.3 %) and 98.9 % of its branches (627 of 634, every
+file at least 93.3 %), against 90 %, and hits 38 of the 38 cover points above.
+
+Mutants
+-------
+
+The mutant table ``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs, drawn once by
+``dv/mutants/draw.py``. ``make mutants`` applies each row to a copy of the tree and runs it
+against the test that the table names, and a mutant run stops at the test's first error.
+Every unit is enabled. 28 rows are killed. M13 and M26 are waived as equivalent, with their
+reasons in ``dv/mutants/waived.txt``: M13 moves the tuple constant of the H3 tree from one
+group to the other, which leaves every hash unchanged, and M26 writes an index outside its
+array, which neither simulation nor synthesis stores.
+
+Proofs
+------
+
+The tasks, their depths and their status are given under *Formal proofs* and *Bloom
+prefilter proof*. The ``generation``, ``order`` and ``latency`` tasks are bounded, at depths
+24, 30 and 75. The Bloom counters and filter are proved by k-induction (k=3) against the
+live-entry contract, at the proof and shipped builds. The update engine's side of the Bloom no-negative property is not decided
+and runs bounded at depth 15. Its protocol side is checked by the Murphi message model, and
+the property is asserted in every simulation run. ``make model`` ends with no error in the
+update protocol's models, at 3.1 million and 71,000 states, and it was not rerun.
+
+Synthesis
+---------
+
+``make synth`` runs the Yosys step of the OpenROAD flow from ``syn/config.mk`` and times the
+netlist at the slow corner before placement. It keeps every module and maps each with ABC on
+its own, because a flat run spent more than an hour in ABC on about a million gates. The
+slang front end gives every instance its own module, so the 16 banks and 32 H3 units are
+still mapped one by one. ``make synth DESIGN_NAME=<module>`` synthesizes another top the same
+way, for example the flow table's ``cza_ct_top`` or ``cza_ct_bank``, whose names select
+``rtl/ct/cza_ct.f``, and ``SYNTH_HOME`` and ``NUM_CORES`` set its folder and core count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - figure
+     - full shipped build, ASAP7, 575 MHz, slow corner
+   * - worst slack
+     - +60.1 ps, total negative slack 0
+   * - worst path
+     - from the Bloom counters' index register to the address pins of the counter RAMs
+   * - cells
+     - 1,413,034
+   * - macros
+     - 196 (162 fakeram7_256x256, 34 fakeregfile_128x64)
+   * - area
+     - 656,293 um2
+
+The largest units, with their submodules, are the bank dispatcher (365,156 cells), whose 128
+queue entries each carry the 310-bit key, the overflow CAM with 64 entries in flops
+(213,049), and each of the 16 entry-compare banks (about 25,000).
+
+Unit layouts
+------------
+
+``make pnr DESIGN_NAME=<unit>`` places and routes one unit with the stock flow at both
+corners (``CORNERS = WC BC``), from ``syn/config.mk`` and ``syn/constraints.sdc``, and
+``syn/report.py`` reads the flow's reports. A unit that is too large for one run is built
+smaller through ``syn/config.mk``. The port delays are measured from the clock at one of the
+unit's own flip-flops, so after clock tree synthesis they carry the real insertion delay at
+each corner, as the registers that drive and capture the ports do in the full design. The
+macros and the flip-flops share one clock tree. The command front end's figures come from a
+run with an earlier SDC, which timed the ports from the ideal clock.
+
+The dispatcher (52,507 cells even at 2 tuples and 2 banks), the command processor (35,165
+cells and 2 macros at 4/2/4, with about 4,000 port bits) and the update engine (64,167 cells
+at 4/2/4) are laid out in pieces at shipped parameters. Each bank channel of the dispatcher
+is one module, ``cza_dispatch_channel``, so one channel stands for all 16. The table update
+(70,087 cells) is laid out through its relocation and one bank channel. The command front
+end and the Bloom counters of the update engine have rows of their own. The logic that joins
+the pieces (the dispatcher's input buffer and probe-count trees, about 29,000 cells by
+subtraction, and the glue of the command processor, the table update and the update engine)
+has no layout of its own.
+
+Of the 17 rows below, 15 units and pieces met timing and two did not finish.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 17 19 12 20 19 13
+
+   * - unit
+     - build
+     - cells
+     - setup WC / BC (ps)
+     - hold WC / BC (ps)
+     - result
+   * - ``cza_default_table``
+     - shipped
+     - 391 and 2 macros
+     - +778.5 / +996.7
+     - +46.6 / +53.4
+     - met
+   * - ``cza_mask_hash``
+     - 2 tuples
+     - 12,500
+     - +1,058.6 / +1,214.4
+     - +35.3 / +23.5
+     - met
+   * - ``cza_bloom_filter``
+     - 4 tuples
+     - 4,381 and 4 macros
+     - +935.6 / +1,176.4
+     - +17.8 / +5.7
+     - met
+   * - ``cza_overflow_cam``
+     - 4 entries
+     - 16,099
+     - +338.0 / +669.3
+     - +52.2 / +26.4
+     - met
+   * - ``cza_reorder_resolve``
+     - 32 tuples, 4 banks
+     - 21,508
+     - +559.2 / +898.8
+     - +59.1 / +24.7
+     - met
+   * - ``cza_entry_compare``
+     - shipped, 8 slot macros
+     - 23,788 after synthesis
+     - +229.9 at WC after global route (third attempt)
+     - none violated after global route (third attempt); -250 and -313 at WC with the
+       earlier SDC
+     - detailed routing out of memory
+   * - ``cza_cmd_frontend``
+     - shipped
+     - 22,755
+     - +276.7 / +1,042.3
+     - +55.7 / +36.1
+     - met
+   * - ``cza_bloom_counters``
+     - 8 tuples, 4 banks
+     - 9,695 and 8 macros
+     - -23.3 at WC after global route (first attempt), +2.0 after CTS (third)
+     - -95 at WC after repair (first attempt)
+     - not finished in three attempts
+   * - ``cza_dispatch_channel``
+     - one bank channel of the dispatcher, shipped
+     - 22,757
+     - +277.4 / +692.1
+     - +57.5 / +37.8
+     - met
+   * - ``cza_cmd_decode``
+     - piece of the command processor, shipped, no flip-flops
+     - 195
+     - +582.3 / +833.7
+     - +20.0 / +20.0
+     - met
+   * - ``cza_relocation``
+     - piece of the table update, shipped
+     - 5,512
+     - +584.4 / +1,028.1
+     - +73.7 / +33.3
+     - met
+   * - ``cza_bank_channel``
+     - piece of the table update, shipped, 4 percent core on a 198 um die
+     - 21,863
+     - +263.3 / +927.3
+     - +81.5 / +22.3
+     - met (second attempt)
+   * - ``cza_generation``
+     - piece of the command processor, shipped
+     - 513
+     - +593.3 / +832.4
+     - +75.2 / +35.6
+     - met
+   * - ``cza_touched_list``
+     - piece of the command processor, shipped
+     - 837 and 2 macros
+     - +921.3 / +1,091.5
+     - +41.2 / +11.8
+     - met
+   * - ``cza_cleanup``
+     - piece of the command processor, shipped
+     - 9,448
+     - +551.5 / +817.9
+     - +29.6 / +27.2
+     - met
+   * - ``cza_cam_lookup``
+     - piece of the command processor, shipped
+     - 6,227
+     - +774.5 / +1,111.1
+     - +21.4 / +26.6
+     - met
+   * - ``cza_init_walk``
+     - piece of the update engine, shipped
+     - 359
+     - +1,149.8 / +1,283.8
+     - +118.7 / +48.5
+     - met
+
+Every met run ended with every net routed and no router DRC violation.
+
+The entry compare (``make pnr DESIGN_NAME=cza_entry_compare``) did not finish in three
+attempts. Its best run reached global routing with +229.9 ps setup slack at WC and no hold
+violation after 52 hold buffers. Detailed routing then ran out of memory, at 24.4 GB in its
+first iteration with the machine to itself. Its die is 298 um square at 30 % utilization,
+and the router holds 6.2 million V1 shapes. The 30 % core was chosen to give hold buffers
+room next to the macros under the earlier SDC, and a denser core is the next setting to try.
+
+The Bloom counters (8/4/16) did not finish in three attempts. The best run ended after clock
+tree synthesis with +2.0 ps setup slack at WC, when detailed placement could not place one of
+the buffers that global routing added for slew. On the shared tree the macros' clock pins
+are late, at 520 to 725 ps at WC for the eight macros against 306 to 668 ps for the
+flip-flops. The likely cause, read from the CTS log and not tested, is that the tree places
+no buffer over a macro and clusters sinks within 50 um, so each macro's clock pin hangs on a
+long leaf wire (the average sink wire is 314 um). Smaller clusters or the CTS options that
+cluster macro sinks on their own are the next settings to try.
+
+The table update's bank channel (14,711 cells after synthesis, 7,590 port bits) met timing
+with a core of 4 percent on a 198 um die, but its detailed routing peaked at about 22 GB of
+the machine's 23 GB, so a pin-heavy unit of this size is at the limit of this machine.
+
+Netlist checks
+--------------
+
+``make gates`` synthesizes a 4/2/4 build (232,340 cells) that keeps the shipped rows, Bloom
+words and default sets, so every RAM is a macro, and flattens it through the Liberty cell
+functions. ``make gate-sim`` runs ``line_rate`` with ``+RULES=64`` on the netlist and passes
+at 1.000 keys per clock with a worst latency of 17 cycles. ``make gate-reset`` starts the
+netlist from X, and every control output is known in all 1,000 cycles after reset. At
+8/4/16 (379,382 cells) Verilator did not finish building the cell-level netlist within an
+hour, so the netlist checks run at 4/2/4 only.
