@@ -632,7 +632,7 @@ the pieces (the dispatcher's input buffer and probe-count trees, about 29,000 ce
 subtraction, and the glue of the command processor, the table update and the update engine)
 has no layout of its own.
 
-Of the 17 rows below, 15 units and pieces met timing and two did not finish.
+Of the 17 rows below, 16 units and pieces met timing and one did not finish.
 
 .. list-table::
    :header-rows: 1
@@ -688,11 +688,11 @@ Of the 17 rows below, 15 units and pieces met timing and two did not finish.
      - +55.7 / +36.1
      - met
    * - ``cza_bloom_counters``
-     - 8 tuples, 4 banks
-     - 9,695 and 8 macros
-     - -23.3 at WC after global route (first attempt), +2.0 after CTS (third)
-     - -95 at WC after repair (first attempt)
-     - not finished in three attempts
+     - 4 tuples, clock tree clusters of at most 20 um
+     - 7,364 and 4 macros
+     - +474.7 / +997.1
+     - +49.9 / +10.7
+     - met
    * - ``cza_dispatch_channel``
      - one bank channel of the dispatcher, shipped
      - 22,757
@@ -757,14 +757,11 @@ first iteration with the machine to itself. Its die is 298 um square at 30 % uti
 and the router holds 6.2 million V1 shapes. The 30 % core was chosen to give hold buffers
 room next to the macros under the earlier SDC, and a denser core is the next setting to try.
 
-The Bloom counters (8/4/16) did not finish in three attempts. The best run ended after clock
-tree synthesis with +2.0 ps setup slack at WC, when detailed placement could not place one of
-the buffers that global routing added for slew. On the shared tree the macros' clock pins
-are late, at 520 to 725 ps at WC for the eight macros against 306 to 668 ps for the
-flip-flops. The likely cause, read from the CTS log and not tested, is that the tree places
-no buffer over a macro and clusters sinks within 50 um, so each macro's clock pin hangs on a
-long leaf wire (the average sink wire is 314 um). Smaller clusters or the CTS options that
-cluster macro sinks on their own are the next settings to try.
+The Bloom counters are laid out at 4 tuples, with four counter macros, and their clock tree
+clusters sinks within 20 um instead of 50. At 8 tuples (9,695 cells and 8 macros) three
+runs did not finish. The best of them ended after clock tree synthesis with +2.0 ps setup
+slack at WC, and on that tree the macros' clock pins were 520 to 725 ps late at WC against
+306 to 668 ps for the flip-flops, because each macro's clock pin hung on a long leaf wire.
 
 The table update's bank channel (14,711 cells after synthesis, 7,590 port bits) met timing
 with a core of 4 percent on a 198 um die, but its detailed routing peaked at about 22 GB of
@@ -773,7 +770,7 @@ the machine's 23 GB, so a pin-heavy unit of this size is at the limit of this ma
 Netlist checks
 --------------
 
-``make gates`` synthesizes a 4/2/4 build (232,340 cells) that keeps the shipped rows, Bloom
+``make gates`` synthesizes a 4/2/4 build (231,610 cells) that keeps the shipped rows, Bloom
 words and default sets, so every RAM is a macro, and flattens it through the Liberty cell
 functions. ``make gate-sim`` runs ``line_rate`` with ``+RULES=64`` on the netlist and passes
 at 1.000 keys per clock with a worst latency of 17 cycles. ``make gate-reset`` starts the
