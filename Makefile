@@ -54,14 +54,10 @@ test:
 	$(MAKE) --no-print-directory test-ct || status=1; exit $$status
 
 test-acl:
-	COVERAGE=1 bash dv/run_tests.sh
+	COVERAGE=1 bash dv/run_tests.sh acl
 
-# the bank's unit bench runs beside the top-level suite
 test-ct:
-	mkdir -p build
-	bash dv/ct/unit/bank/run.sh >build/ct-unit-bank.log 2>&1 & unit=$$!; status=0; \
-	COVERAGE=1 bash dv/ct/run_tests.sh || status=1; wait $$unit || status=1; \
-	echo "bank unit bench:"; cat build/ct-unit-bank.log; exit $$status
+	COVERAGE=1 bash dv/run_tests.sh ct
 
 # merges the data of the last make test, which runs again when its data is missing or stale
 COVERAGE_DATA := build/test/coverage
@@ -112,7 +108,7 @@ mutants:
 
 # churn at 90% occupancy on three seeds, 40,000 creations each, outside CI
 ct-churn:
-	TESTS=dv/ct/tests/churn.txt OUT_DIR=build/ct-churn bash dv/ct/run_tests.sh
+	TESTS=dv/ct/tests/churn.txt OUT_DIR=build/ct-churn SKIP_UNITS=1 bash dv/run_tests.sh ct
 
 model:
 	status=0; bash dv/murphi/run.sh || status=1; bash dv/ct/murphi/run.sh || status=1; exit $$status

@@ -23,22 +23,26 @@ file                          contents
 ``dv/ct/tb/``                 interface, testbench top with drivers, sinks, AXI4-Lite master,
                               scoreboard and interface assertions
 ``dv/ct/tests/``              test tasks, the test list, known failures and hash vectors
-``dv/ct/run_tests.sh``        builds each configuration once and runs the list in a job pool
+``dv/run_tests.sh``           builds each configuration once and runs the list in a job pool
 ============================  ==================================================================
 
 Running
 -------
 
-``dv/ct/run_tests.sh`` reads ``dv/ct/tests/tests.txt``, one test per line with the number
+``dv/run_tests.sh ct`` reads ``dv/ct/tests/tests.txt``, one test per line with the number
 of banks, rows per way, event FIFO entries and requests in flight, and builds one
-simulator per configuration with Verilator (``--timing --assert``, ``-O1``, random
-initial state, fixed seeds). Tests run in a pool of ``JOBS`` processes (default: the number
-of cores). Each test prints ``TEST PASS`` or ``TEST FAIL`` and its measured figures on
-``FIGURE`` lines, and the script prints them in list order and ends with
-``N passed, N failed``. A test that crashes, runs past ``TEST_TIMEOUT`` seconds or prints no
-verdict fails. A test named in ``dv/ct/tests/known_failures.txt`` is reported as a known
-failure and does not fail the run. ``ONLY=name`` runs the lines of one test, and
-``OUT_DIR`` moves the build folder (default ``build/ct-dv/run``).
+simulator per configuration with Verilator (``--timing --assert``, random initial state,
+fixed seeds). It runs the lines of the bank's unit bench in the same job pool. Builds and
+tests share a pool of ``JOBS`` processes (default: the number of cores), and the longest
+start first. Each build compiles at ``-O1`` or ``-O0``, whichever costs less CPU time with
+its tests, by the measured times in ``dv/tests/test_times.txt``, and ``OPT`` sets one level
+for every build. Each test prints ``TEST PASS`` or ``TEST FAIL`` and its measured figures
+on ``FIGURE`` lines, and the script prints them in list order and ends with
+``N passed, N failed``. A test that crashes, runs past ``TEST_TIMEOUT`` seconds or prints
+no verdict fails. A test named in ``dv/ct/tests/known_failures.txt`` is reported as a known
+failure and does not fail the run. ``ONLY=name`` runs the lines of one test (``unit_bank``
+for the unit bench), ``SKIP_UNITS=1`` leaves the unit bench out, and ``OUT_DIR`` moves the
+build folder (default ``build/ct-dv/run``). ``dv/ct/run_tests.sh`` calls the same runner.
 
 Reference model
 ===============
@@ -484,13 +488,13 @@ test                     rows   stimulus
 Running
 -------
 
-``dv/ct/unit/bank/run.sh`` builds one simulator per row count with Verilator in
-``build/ct-unit-bank/`` and runs the lines of ``dv/ct/unit/bank/tests.txt`` with random
-initial state (``+verilator+rand+reset+2``) and a fixed seed (``SEED``). It prints one line
-per test and ``N passed, N failed``. ``+SEED=<hex>`` changes the stimulus of a test and
-``+TRACE`` prints every operation as the model applies it. A test that prints no verdict or runs past
-``TEST_TIMEOUT`` seconds fails, and a cycle watchdog ends a test that makes no progress
-for 4,000 cycles. ``ONLY=name`` runs one test.
+``dv/run_tests.sh ct`` builds one simulator per row count of the bank's unit bench in
+``build/ct-dv/run/`` and runs the lines of ``dv/ct/unit/bank/tests.txt`` (``UNIT_TESTS``
+names another list) with random initial state (``+verilator+rand+reset+2``) and a fixed
+seed (``SEED``), without coverage. ``+SEED=<hex>`` changes the stimulus of a test and
+``+TRACE`` prints every operation as the model applies it. A test that prints no verdict or
+runs past ``TEST_TIMEOUT`` seconds fails, and a cycle watchdog ends a test that makes no
+progress for 4,000 cycles. ``ONLY=unit_bank`` runs the unit bench alone.
 
 Bank pipeline model
 ===================

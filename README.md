@@ -354,16 +354,17 @@ processes, and a failure in any of them fails CI. Every stage covers both blocks
 every formal task of the lookup engine except the engine-level Bloom cover task, with the
 engine-level Bloom task bounded at depth 15, and the flow table's six proof tasks.
 
-`make test` runs the lookup engine's suite, then the flow table's suite with the bank's
-unit bench beside it, and each prints a line `N passed, N failed`. Both runners build each
-testbench configuration once, with line and branch coverage and the cover points, and run
-every line of their list (`dv/tests/tests.txt`, `dv/ct/tests/tests.txt`) with assertions
-on and random initial state. The lookup engine's runner also runs its two unit benches.
-Builds, compiles and tests share one job pool (`JOBS`, by default the number of cores), and
-the lookup engine's tests start longest first, by the CPU seconds kept in
-`dv/tests/test_times.txt`. Every top-level build compiles its simulation code with `-O1`
-except the lookup engine's proof build, and every coverage build compiles its start-up
-code with `-O0`. The testbench configuration `dv/tb/cza_tb.vlt` keeps the entry compare's
+`make test` runs `dv/run_tests.sh acl` and then `dv/run_tests.sh ct`, and each prints a line
+`N passed, N failed`. The runner builds each testbench configuration of the block once, with
+line and branch coverage and the cover points, and runs every line of its list
+(`dv/tests/tests.txt`, `dv/ct/tests/tests.txt`) with assertions on and random initial
+state. It also runs the block's unit benches: the lookup engine's two, and the flow table's
+bank bench (`dv/ct/unit/bank/tests.txt`, without coverage). Builds, compiles and tests share
+one job pool (`JOBS`, by default the number of cores), and the longest jobs start first.
+Each build compiles its simulation code at `-O1` only where the simulation time saved
+repays the longer compile, by the CPU seconds of builds and tests kept in
+`dv/tests/test_times.txt`, and its start-up code at `-O0`. `OPT` sets one level for every
+build. The testbench configuration `dv/tb/cza_tb.vlt` keeps the entry compare's
 inputs as variables and the FIFO as a module of its own, so that Verilator emits one copy
 of the entry-compare code for all 16 banks. That cut the shipped build's C++ from 76 to
 49 MB and halved its simulation time. `make coverage` merges the data of the last run of each block and checks
