@@ -127,7 +127,10 @@ level_of() {
       next
     }
     $3 == config "/sim" { sim += ($2 in seconds ? seconds[$2] : 60) }
-    END { print (sim * (slowdown - 1) > build["-O1"] - build["-O0"] ? "-O1" : "-O0") }
+    END {
+      dearer = ("-O0" in build && "-O1" in build) ? build["-O1"] - build["-O0"] : 0
+      print (sim * (slowdown - 1) > dearer ? "-O1" : "-O0")
+    }
   ' "$times" "$out/jobs.txt"
 }
 
