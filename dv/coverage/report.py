@@ -35,7 +35,7 @@ BLOCKS = {
         "exclusions": "dv/ct/coverage/exclusions.txt",
         "known_failures": "dv/ct/tests/known_failures.txt",
         "cover_points": "dv/ct/coverage/cza_ct_cover_points.sv",
-        "sources": ["dv/ct/run_tests.sh", "dv/ct/model", "dv/ct/tests"],
+        "sources": ["dv/run_tests.sh", "dv/ct/model", "dv/ct/tests"],
         "file_lists": ["rtl/ct/cza_ct.f", "dv/ct/tb/cza_ct_tb.f"],
         "known_by_test_name": True,
     },
