@@ -18,6 +18,8 @@ waived=$folder/waived.txt
 equivalent=$folder/equivalent.txt
 test_lines=$folder/tests.txt
 jobs=${JOBS:-$(nproc)}
+# each row's CPU seconds are measured, and a missing tool must not read as a kill
+[ -x /usr/bin/time ] || { echo "missing tool: /usr/bin/time"; exit 1; }
 rm -rf "$out"
 mkdir -p "$out"
 # one compiler cache for the baselines and every mutant copy
@@ -27,14 +29,40 @@ export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
 groups=1
 if command -v ccache >/dev/null; then
   groups=0
+  export OBJCACHE=ccache
 fi
 export groups
+
+# the flow table's copies keep each enabled unit out of line and every generated file apart,
+# so that a mutant changes only its own unit's files and the compiler cache holds the rest.
+# They also build without the precompiled header, whose file differs from build to build and
+# would make every lookup in the cache miss
+options=$root/$out/options.f
+if [ "$block" = ct ]; then
+  { echo '`verilator_config'
+    grep -v '^\s*#' "$enabled" | awk 'NF {n = split($1, path, "/"); sub(/\.sv$/, "", path[n])
+      printf "no_inline -module \"%s\"\n", path[n]}'
+  } >"$out/units.vlt"
+  printf '%s\n' "--output-groups 0" "-MAKEFLAGS VK_PCH_I_FAST=" "-MAKEFLAGS VK_PCH_I_SLOW=" \
+    "$root/$out/units.vlt" >"$options"
+fi
+export options
+
+# a copy of the tree, as the baseline and every mutant build it
+make_copy() {
+  local copy=$1
+  mkdir -p "$copy"
+  cp -r "$root/rtl" "$root/dv" "$root/lint" "$copy"/
+  if [ "$block" = ct ]; then
+    echo "-f $options" >>"$copy/dv/ct/tb/cza_ct_tb.f"
+    echo "-f $options" >>"$copy/dv/ct/unit/bank/files.f"
+  fi
+}
 
 run_mutant() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
   local copy=$out/$id
-  mkdir -p "$copy"
-  cp -r rtl dv lint "$copy"/
+  make_copy "$copy"
   # the drawn line, the one line of its file that still holds the same text after edits
   # above it, or the one line of the design that holds it after a file was split
   local current target hits
@@ -60,19 +88,25 @@ run_mutant() {
   local verdict
   # a row proved equivalent runs its proof against the copy instead of a test
   if grep -q "^$id\s" "$equivalent" 2>/dev/null; then
-    PROOF_DIR="$root/$out/proofs" bash "$folder/prove.sh" "$id" "$copy" >"$root/$out/$id.log" 2>&1 \
-      && verdict=PROVED || verdict=NOT_PROVED
-    echo "$id $verdict proof"
+    PROOF_DIR="$root/$out/proofs" /usr/bin/time -f '%U %S' -o "$out/$id.time" \
+      bash "$folder/prove.sh" "$id" "$copy" >"$out/$id.log" 2>&1 && verdict=PROVED || verdict=NOT_PROVED
+    echo "$id $verdict proof $(cpu_seconds "$out/$id.time") s"
     return
   fi
-  (cd "$copy" && JOBS=1 OUTPUT_GROUPS=$groups OPT=-O0 TEST_TIMEOUT=900 TESTS="$root/$out/$id.list" \
-     ONLY="$test" run_suite "$test" >"$root/$out/$id.log" 2>&1) && verdict=SURVIVED || verdict=KILLED
+  /usr/bin/time -f '%U %S' -o "$out/$id.time" bash -c 'cd "$1" && JOBS=1 OUTPUT_GROUPS=$groups \
+    OPT=-O0 TEST_TIMEOUT=900 TESTS="$root/$out/$2.list" ONLY="$3" run_suite "$3"' _ \
+    "$copy" "$id" "$test" >"$out/$id.log" 2>&1 && verdict=SURVIVED || verdict=KILLED
   if grep -q "^BUILD FAIL" "$out/$id.log"; then
     verdict=NO_BUILD
   elif grep -q "wall-clock time-out" "$out/$id.log"; then
     verdict=TIMEOUT
   fi
-  echo "$id $verdict $test"
+  echo "$id $verdict $test $(cpu_seconds "$out/$id.time") s"
+}
+
+# user and system seconds of one timed command
+cpu_seconds() {
+  awk 'NF == 2 {printf "%.0f", $1 + $2}' "$1"
 }
 # the runner of a test line; the bank unit bench of the connection-tracking block takes the
 # whole list of its rows-4 build
@@ -85,7 +119,7 @@ run_suite() {
     bash dv/ct/run_tests.sh
   fi
 }
-export -f run_mutant run_suite
+export -f run_mutant run_suite make_copy cpu_seconds
 export out root block folder equivalent
 
 # every named test must pass on the unchanged tree first, or no kill means anything; one
@@ -102,22 +136,28 @@ for test in $tests; do
 done
 skip_units=1
 grep -q '^unit_' <<<"$tests" && skip_units=
+# the baseline builds in a copy of its own, with the build folders of the mutant copies, so that
+# the compiler cache it fills serves every mutant build
+base=$out/baseline
+make_copy "$base"
 if [ "$block" = ct ]; then
   if grep -qx unit_bank <<<"$tests"; then
-    OUT_DIR="$out/baseline_unit" TESTS=dv/ct/mutants/unit_bank.txt JOBS="$jobs" \
-      bash dv/ct/unit/bank/run.sh >"$out/baseline_unit.log" 2>&1 || true
+    (cd "$base" && TESTS=dv/ct/mutants/unit_bank.txt JOBS="$jobs" bash dv/ct/unit/bank/run.sh) \
+      >"$out/baseline_unit.log" 2>&1 || true
   fi
-  OUT_DIR="$out/baseline" TESTS="$root/$out/baseline.list" OPT=-O0 JOBS="$jobs" \
-    bash dv/ct/run_tests.sh >"$out/baseline.log" 2>&1 || true
+  (cd "$base" && TESTS="$root/$out/baseline.list" OPT=-O0 JOBS="$jobs" bash dv/ct/run_tests.sh) \
+    >"$out/baseline.log" 2>&1 || true
+  results=$base/build/ct-dv/run/results.txt
 else
-  OUT_DIR="$out/baseline" TESTS="$root/$out/baseline.list" SKIP_UNITS=$skip_units OPT=-O0 \
-    JOBS="$jobs" OUTPUT_GROUPS=$groups bash dv/run_tests.sh >"$out/baseline.log" 2>&1 || true
+  (cd "$base" && TESTS="$root/$out/baseline.list" SKIP_UNITS=$skip_units OPT=-O0 JOBS="$jobs" \
+    OUTPUT_GROUPS=$groups bash dv/run_tests.sh) >"$out/baseline.log" 2>&1 || true
+  results=$base/build/test/results.txt
 fi
 for test in $tests; do
   if [ "$block" = ct ] && [ "$test" = unit_bank ]; then
     lines=$(grep -E '^[0-9]+ passed, 0 failed$' "$out/baseline_unit.log" | sed 's/^/PASS /' || true)
   else
-    lines=$(awk -v test="$test" '/^(PASS|FAIL) / && $2 == test' "$out/baseline/results.txt" 2>/dev/null)
+    lines=$(awk -v test="$test" '/^(PASS|FAIL) / && $2 == test' "$results" 2>/dev/null)
   fi
   if [ -n "$lines" ] && ! grep -q '^FAIL' <<<"$lines"; then
     echo "baseline $test PASS"
