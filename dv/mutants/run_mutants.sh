@@ -141,9 +141,11 @@ grep -q '^unit_' <<<"$tests" && skip_units=
 base=$out/baseline
 make_copy "$base"
 if [ "$block" = ct ]; then
+  # Verilator's makefile adds OPT to every compile, so the baseline sets it as the mutant runs
+  # do, or no object of the bank bench is found in the cache
   if grep -qx unit_bank <<<"$tests"; then
-    (cd "$base" && TESTS=dv/ct/mutants/unit_bank.txt JOBS="$jobs" bash dv/ct/unit/bank/run.sh) \
-      >"$out/baseline_unit.log" 2>&1 || true
+    (cd "$base" && TESTS=dv/ct/mutants/unit_bank.txt OPT=-O0 JOBS="$jobs" \
+      bash dv/ct/unit/bank/run.sh) >"$out/baseline_unit.log" 2>&1 || true
   fi
   (cd "$base" && TESTS="$root/$out/baseline.list" OPT=-O0 JOBS="$jobs" bash dv/ct/run_tests.sh) \
     >"$out/baseline.log" 2>&1 || true
