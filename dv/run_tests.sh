@@ -21,7 +21,9 @@ build_step() {
   # registration, variable reset) take minutes to optimise, so they always build at -O0
   if verilator "${args[@]}" >"$log" 2>&1; then
     times >"$OUT/$name.front"
-    if make -C "$OUT/$name" -f Vtb.mk OPT_FAST="$level" OPT_GLOBAL="$level" OPT_SLOW=-O0 >>"$log" 2>&1; then
+    # shellcheck disable=SC2086
+    if make -C "$OUT/$name" -f Vtb.mk OPT_FAST="$level" OPT_GLOBAL="$level" OPT_SLOW=-O0 \
+         ${BUILD_MAKE_ARGS:-} >>"$log" 2>&1; then
       times >"$OUT/$name.total"
       echo "build $name $level $(cpu_seconds "$OUT/$name.front") $(cpu_seconds "$OUT/$name.total")" \
         >"$OUT/$name.cpu"

@@ -43,8 +43,8 @@ if [ "$block" = ct ]; then
     grep -v '^\s*#' "$enabled" | awk 'NF {n = split($1, path, "/"); sub(/\.sv$/, "", path[n])
       printf "no_inline -module \"%s\"\n", path[n]}'
   } >"$out/units.vlt"
-  printf '%s\n' "--output-groups 0" "-MAKEFLAGS VK_PCH_I_FAST=" "-MAKEFLAGS VK_PCH_I_SLOW=" \
-    "$root/$out/units.vlt" >"$options"
+  printf '%s\n' "--output-groups 0" "$root/$out/units.vlt" >"$options"
+  export BUILD_MAKE_ARGS="VK_PCH_I_FAST= VK_PCH_I_SLOW="
 fi
 export options
 
@@ -112,11 +112,11 @@ cpu_seconds() {
 # whole list of its rows-4 build
 run_suite() {
   if [ "$block" != ct ]; then
-    bash dv/run_tests.sh
+    bash dv/run_tests.sh acl
   elif [ "$1" = unit_bank ]; then
-    TESTS=dv/ct/mutants/unit_bank.txt ONLY= bash dv/ct/unit/bank/run.sh
+    UNIT_TESTS=dv/ct/mutants/unit_bank.txt ONLY=unit_bank bash dv/run_tests.sh ct
   else
-    bash dv/ct/run_tests.sh
+    SKIP_UNITS=1 bash dv/run_tests.sh ct
   fi
 }
 export -f run_mutant run_suite make_copy cpu_seconds
@@ -144,15 +144,15 @@ if [ "$block" = ct ]; then
   # Verilator's makefile adds OPT to every compile, so the baseline sets it as the mutant runs
   # do, or no object of the bank bench is found in the cache
   if grep -qx unit_bank <<<"$tests"; then
-    (cd "$base" && TESTS=dv/ct/mutants/unit_bank.txt OPT=-O0 JOBS="$jobs" \
-      bash dv/ct/unit/bank/run.sh) >"$out/baseline_unit.log" 2>&1 || true
+    (cd "$base" && UNIT_TESTS=dv/ct/mutants/unit_bank.txt ONLY=unit_bank OPT=-O0 JOBS="$jobs" \
+      bash dv/run_tests.sh ct) >"$out/baseline_unit.log" 2>&1 || true
   fi
-  (cd "$base" && TESTS="$root/$out/baseline.list" OPT=-O0 JOBS="$jobs" bash dv/ct/run_tests.sh) \
-    >"$out/baseline.log" 2>&1 || true
+  (cd "$base" && TESTS="$root/$out/baseline.list" SKIP_UNITS=1 OPT=-O0 JOBS="$jobs" \
+    bash dv/run_tests.sh ct) >"$out/baseline.log" 2>&1 || true
   results=$base/build/ct-dv/run/results.txt
 else
   (cd "$base" && TESTS="$root/$out/baseline.list" SKIP_UNITS=$skip_units OPT=-O0 JOBS="$jobs" \
-    OUTPUT_GROUPS=$groups bash dv/run_tests.sh) >"$out/baseline.log" 2>&1 || true
+    OUTPUT_GROUPS=$groups bash dv/run_tests.sh acl) >"$out/baseline.log" 2>&1 || true
   results=$base/build/test/results.txt
 fi
 for test in $tests; do
