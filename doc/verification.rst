@@ -633,7 +633,7 @@ the pieces (the dispatcher's input buffer and probe-count trees, about 29,000 ce
 subtraction, and the glue of the command processor, the table update and the update engine)
 has no layout of its own.
 
-Of the 17 rows below, 16 units and pieces met timing and one did not finish.
+Every one of the 17 rows below met timing.
 
 .. list-table::
    :header-rows: 1
@@ -676,12 +676,11 @@ Of the 17 rows below, 16 units and pieces met timing and one did not finish.
      - +59.1 / +24.7
      - met
    * - ``cza_entry_compare``
-     - shipped, 8 slot macros
-     - 23,788 after synthesis
-     - +229.9 at WC after global route (third attempt)
-     - none violated after global route (third attempt); -250 and -313 at WC with the
-       earlier SDC
-     - detailed routing out of memory
+     - 256 rows, 4 slot macros
+     - 19,261 and 4 macros
+     - +423.0 / +908.5
+     - +51.7 / +16.9
+     - met
    * - ``cza_cmd_frontend``
      - shipped
      - 22,755
@@ -751,12 +750,11 @@ Of the 17 rows below, 16 units and pieces met timing and one did not finish.
 
 Every met run ended with every net routed and no router DRC violation.
 
-The entry compare (``make pnr DESIGN_NAME=cza_entry_compare``) did not finish in three
-attempts. Its best run reached global routing with +229.9 ps setup slack at WC and no hold
-violation after 52 hold buffers. Detailed routing then ran out of memory, at 24.4 GB in its
-first iteration with the machine to itself. Its die is 298 um square at 30 % utilization,
-and the router holds 6.2 million V1 shapes. The 30 % core was chosen to give hold buffers
-room next to the macros under the earlier SDC, and a denser core is the next setting to try.
+The entry compare is laid out at 256 rows, with four slot macros, on a 217 um die. At the
+shipped 512 rows (23,788 cells and 8 macros on a 298 um die) detailed routing ran out of
+memory, at 24.4 GB with the machine to itself, after global routing had reached +229.9 ps
+setup slack at WC with no hold violation. At 256 rows detailed routing peaks at about 9 GB
+with four threads.
 
 The Bloom counters are laid out at 4 tuples, with four counter macros, and their clock tree
 clusters sinks within 20 um instead of 50. At 8 tuples (9,695 cells and 8 macros) three

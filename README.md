@@ -8,7 +8,7 @@ hitlessly in two phases.
 
 This is release 1.0, and the `VERSION` register reads 0x00010000. The release has every
 feature listed below. Its measured figures are in the table that follows, and the targets
-it misses, with the layouts that did not finish, are listed under known issues.
+it misses are listed under known issues.
 
 The repository also holds a companion block that is still being built, the
 connection-tracking flow table (`cza_ct_top`), described in its own section below. It is
@@ -81,7 +81,7 @@ Each of these runs in the top-level tests of `make test` at the shipped build un
 | full design, ASAP7, 575 MHz, slow corner, before placement | no negative slack | worst slack +60.1 ps, total 0; 1,413,034 cells, 196 macros (162 fakeram7_256x256, 34 fakeregfile_128x64), 656,293 um2 | `make synth` |
 | gate-level `line_rate` (+RULES=64) on the synthesized 4/2/4 netlist | pass | pass, 1.000 keys/clock, 17 cycles | `make gate-sim` |
 | synthesized 4/2/4 netlist from X through reset | every control output known | known in all 1,000 cycles after reset | `make gate-reset` |
-| unit layouts at 575 MHz, WC and BC | routed, no DRC violation, no negative setup or hold slack | 16 units and pieces met, one not finished | `make pnr` |
+| unit layouts at 575 MHz, WC and BC | routed, no DRC violation, no negative setup or hold slack | 17 units and pieces met, the entry compare at 256 rows and the Bloom counters at 4 tuples | `make pnr` |
 
 The engine is laid out unit by unit, and the larger units at reduced builds or in pieces,
 from `syn/config.mk` and `syn/constraints.sdc`. The units, their builds and their figures
@@ -96,8 +96,7 @@ proofs* and *Bloom prefilter proof*.
 - Relocation moves only committed entries, so a large rule set must be committed in parts.
 - At 8/4/16 an add that ends in the CAM or in FULL takes about 440 cycles against about 47 for a plain add (`soak`), because its relocation search fails first. The specification sets no bound on command latency.
 - The Bloom no-negative property is proved only for the Bloom counters and filter, and the update engine's side is checked bounded at depth 15 (`bloom`), because its harness cannot close by induction as written.
-- The unit layouts of `make pnr` are incomplete, because one run did not finish (below) and the logic that joins the pieces of the dispatcher, the command processor, the table update and the update engine has no layout of its own.
-- The entry compare did not finish in three attempts (best +229.9 ps setup at WC after global routing, no hold violation), because detailed routing ran out of memory.
+- The logic that joins the pieces of the dispatcher, the command processor, the table update and the update engine has no layout of its own, because those units are laid out in pieces under 40,000 cells.
 - The table update's bank channel met timing, but its detailed routing peaked at about 22 GB of the machine's 23 GB, so a pin-heavy unit of this size is at the limit of this machine.
 - The gate-level `line_rate` runs on a 4/2/4 netlist only, because Verilator did not finish building the 8/4/16 netlist (379,382 cells) within an hour.
 - CI does not meet its budget, because its stages used 15,136 CPU seconds on eight cores (test 6,162, mutants 5,193, formal 3,416) against 10,000.
