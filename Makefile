@@ -119,7 +119,7 @@ model:
 
 # both blocks run even when the first one fails
 formal:
-	status=0; bash dv/formal/run.sh || status=1; bash dv/ct/formal/run.sh || status=1; exit $$status
+	status=0; bash dv/formal/run.sh acl || status=1; bash dv/formal/run.sh ct || status=1; exit $$status
 
 FLOW_HOME ?= /opt/orfs/flow
 # another top (DESIGN_NAME=cza_ct_bank), folder (SYNTH_HOME) or core count (NUM_CORES) can be given
