@@ -1,13 +1,13 @@
 [tasks]
-order top bmc
+order top bmc bmc_abc
 latency bank_latency prove
 latency_dispatch prove
 latency_resolve prove
 latency_cover bank_latency cover
-events top bmc
-one_slot bank bmc
-last_write bank bmc
-occupancy bank bmc
+events top bmc bmc_abc
+one_slot bank bmc bmc_smt
+last_write bank bmc bmc_smt
+occupancy bank bmc bmc_abc
 bank_cover bank cover
 top_cover top cover
 
@@ -32,7 +32,9 @@ bank_cover: depth 10
 top_cover: depth 26
 
 [engines]
-bmc: abc bmc3
+# the bank tasks one_slot and last_write are faster in smtbmc, which needs no AIG
+bmc_abc: abc bmc3
+bmc_smt: smtbmc yices
 prove: smtbmc yices
 cover: smtbmc yices
 
