@@ -15,7 +15,7 @@ case $block in
       dv/formal/cza_bloom_harness.sv dv/formal/cza_bloom_datapath_harness.sv"
     limit=${ACL_FORMAL_TIMEOUT:-3600}
     # bloom_cover (depth 45) is left out of the default list
-    tasks=${ACL_FORMAL_TASKS:-generation bloom latency order bloom_datapath_shipped bloom_datapath_cover bloom_datapath}
+    tasks=${ACL_FORMAL_TASKS:-bloom generation latency order bloom_datapath_shipped bloom_datapath_cover bloom_datapath}
     jobs=${ACL_FORMAL_JOBS:-$(nproc)}
     label="the lookup engine's formal tasks"
     declare -A title=(
