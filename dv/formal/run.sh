@@ -38,7 +38,7 @@ case $block in
       dv/ct/formal/cza_ct_dispatch_latency_harness.sv dv/ct/formal/cza_ct_resolve_latency_harness.sv"
     limit=${CT_FORMAL_TIMEOUT:-1800}
     # the cover tasks are left out of the default list
-    tasks=${CT_FORMAL_TASKS:-events order one_slot occupancy latency last_write latency_dispatch latency_resolve}
+    tasks=${CT_FORMAL_TASKS:-events order one_slot occupancy last_write latency latency_dispatch latency_resolve}
     jobs=${CT_FORMAL_JOBS:-2}
     label="the flow table's formal tasks"
     declare -A title=(
