@@ -33,30 +33,35 @@ if command -v ccache >/dev/null; then
 fi
 export groups
 
-# the flow table's copies keep each enabled unit out of line and every generated file apart,
-# so that a mutant changes only its own unit's files and the compiler cache holds the rest.
-# They also build without the precompiled header, whose file differs from build to build and
-# would make every lookup in the cache miss
+# the copies keep each enabled unit out of line and every generated file apart, so that a
+# mutant changes only its own unit's files and the compiler cache holds the rest. They also
+# build without the precompiled header, whose file differs from build to build and would make
+# every lookup in the cache miss
 options=$root/$out/options.f
-if [ "$block" = ct ]; then
-  { echo '`verilator_config'
-    grep -v '^\s*#' "$enabled" | awk 'NF {n = split($1, path, "/"); sub(/\.sv$/, "", path[n])
-      printf "no_inline -module \"%s\"\n", path[n]}'
-  } >"$out/units.vlt"
-  printf '%s\n' "--output-groups 0" "$root/$out/units.vlt" >"$options"
-  export BUILD_MAKE_ARGS="VK_PCH_I_FAST= VK_PCH_I_SLOW="
-fi
+{ echo '`verilator_config'
+  grep -v '^\s*#' "$enabled" | awk 'NF {n = split($1, path, "/"); sub(/\.sv$/, "", path[n])
+    printf "no_inline -module \"%s\"\n", path[n]}'
+} >"$out/units.vlt"
+echo "$root/$out/units.vlt" >"$options"
+export BUILD_MAKE_ARGS="VK_PCH_I_FAST= VK_PCH_I_SLOW="
 export options
+
+# the flow table's top-level tests run long enough at -O0 to repay an optimised build, while a
+# mutant recompiles only its own unit; the bank bench and the lookup engine's builds stay at -O0
+level_of_test() {
+  if [ "$block" = ct ] && [ "$1" != unit_bank ]; then echo -O1; else echo -O0; fi
+}
 
 # a copy of the tree, as the baseline and every mutant build it
 make_copy() {
   local copy=$1
   mkdir -p "$copy"
   cp -r "$root/rtl" "$root/dv" "$root/lint" "$copy"/
-  if [ "$block" = ct ]; then
-    echo "-f $options" >>"$copy/dv/ct/tb/cza_ct_tb.f"
-    echo "-f $options" >>"$copy/dv/ct/unit/bank/files.f"
-  fi
+  local list
+  for list in "$copy"/dv/tb/cza_tb.f "$copy"/dv/unit/*/files.f "$copy"/dv/ct/tb/cza_ct_tb.f \
+              "$copy"/dv/ct/unit/bank/files.f; do
+    echo "-f $options" >>"$list"
+  done
 }
 
 run_mutant() {
@@ -94,7 +99,7 @@ run_mutant() {
     return
   fi
   /usr/bin/time -f '%U %S' -o "$out/$id.time" bash -c 'cd "$1" && JOBS=1 OUTPUT_GROUPS=$groups \
-    OPT=-O0 TEST_TIMEOUT=900 TESTS="$root/$out/$2.list" ONLY="$3" run_suite "$3"' _ \
+    OPT=$(level_of_test "$3") TEST_TIMEOUT=900 TESTS="$root/$out/$2.list" ONLY="$3" run_suite "$3"' _ \
     "$copy" "$id" "$test" >"$out/$id.log" 2>&1 && verdict=SURVIVED || verdict=KILLED
   if grep -q "^BUILD FAIL" "$out/$id.log"; then
     verdict=NO_BUILD
@@ -119,7 +124,7 @@ run_suite() {
     SKIP_UNITS=1 bash dv/run_tests.sh ct
   fi
 }
-export -f run_mutant run_suite make_copy cpu_seconds
+export -f run_mutant run_suite make_copy cpu_seconds level_of_test
 export out root block folder equivalent
 
 # every named test must pass on the unchanged tree first, or no kill means anything; one
@@ -147,7 +152,7 @@ if [ "$block" = ct ]; then
     (cd "$base" && UNIT_TESTS=dv/ct/mutants/unit_bank.txt ONLY=unit_bank OPT=-O0 JOBS="$jobs" \
       bash dv/run_tests.sh ct) >"$out/baseline_unit.log" 2>&1 || true
   fi
-  (cd "$base" && TESTS="$root/$out/baseline.list" SKIP_UNITS=1 OPT=-O0 JOBS="$jobs" \
+  (cd "$base" && TESTS="$root/$out/baseline.list" SKIP_UNITS=1 OPT=$(level_of_test top) JOBS="$jobs" \
     bash dv/run_tests.sh ct) >"$out/baseline.log" 2>&1 || true
   results=$base/build/ct-dv/run/results.txt
 else
