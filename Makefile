@@ -94,9 +94,9 @@ ct-churn:
 model:
 	status=0; bash dv/murphi/run.sh || status=1; bash dv/ct/murphi/run.sh || status=1; exit $$status
 
-# both blocks run even when the first one fails
+# both blocks' tasks share one job pool (FORMAL_JOBS, by default the number of cores)
 formal:
-	status=0; bash dv/formal/run.sh acl || status=1; bash dv/formal/run.sh ct || status=1; exit $$status
+	bash dv/formal/run.sh acl ct
 
 FLOW_HOME ?= /opt/orfs/flow
 # another top (DESIGN_NAME=cza_ct_bank), folder (SYNTH_HOME) or core count (NUM_CORES) can be given
