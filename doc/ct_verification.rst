@@ -506,9 +506,10 @@ out is given in the specification, Bank engine, Model of the pipeline.
 Proofs
 ======
 
-``dv/ct/formal/run.sh`` runs the tasks of ``dv/ct/formal/cza_ct_formal.sby`` with
-SymbiYosys at ``CT_CFG_PROOF``, two at a time (``CT_FORMAL_JOBS``) and each under a time
-limit (``CT_FORMAL_TIMEOUT``, 1800 s), in ``build/ct-formal``. It prints one line per task
+``dv/formal/run.sh ct`` runs the tasks of ``dv/ct/formal/cza_ct_formal.sby`` with
+SymbiYosys at ``CT_CFG_PROOF``, at most one per core (``FORMAL_JOBS``) and each under a time
+limit (``CT_FORMAL_TIMEOUT``, 1800 s), in ``build/ct-formal``. ``make formal`` runs them in
+one pool with the lookup engine's tasks. It prints one line per task
 with the result, engine, mode, depth, wall seconds and CPU seconds (user and system of sby,
 yosys and the solvers) and the total CPU, and it exits non-zero unless every task passed.
 Only a PASS in a task's status file counts. A task that is stopped or crashes is UNDECIDED,
@@ -516,8 +517,9 @@ TIMEOUT or ERROR. ``CT_FORMAL_TASKS`` selects tasks, and the default list is the
 
 The latency tasks are proofs by k-induction with ``smtbmc yices`` (mode prove). Each holds
 for traces of any length, and each harness asserts the invariants its induction step needs
-next to the property. Every other task is a bounded model check from reset with
-``abc bmc3``. It shows that no trace of the given number of cycles breaks an assertion, and
+next to the property. Every other task is a bounded model check from reset, with
+``abc bmc3`` (``order``, ``events``, ``occupancy``) or ``smtbmc yices`` (``one_slot``,
+``last_write``), whichever is faster for the task. It shows that no trace of the given number of cycles breaks an assertion, and
 nothing about longer traces. ``abc pdr`` on the top harness with the ``order`` checks was
 stopped after nine minutes without a result, and k-induction was not tried for those tasks,
 because their harnesses hold no helper invariants.

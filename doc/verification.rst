@@ -197,9 +197,11 @@ test                       stimulus and checks
 Formal proofs
 =============
 
-``make formal`` (``dv/formal/run.sh``) runs the tasks of ``dv/formal/cza_formal.sby`` with
-SymbiYosys, longest first and at most one per core (``FORMAL_JOBS``), each under a time
-limit (``FORMAL_TIMEOUT``, 3600 s). Only a PASS in a task's status file counts. A task that
+``make formal`` (``dv/formal/run.sh acl ct``) runs the tasks of ``dv/formal/cza_formal.sby``
+and of the flow table's proof file with SymbiYosys, in one pool of at most one task per core
+(``FORMAL_JOBS``). The two blocks' lists are interleaved, each longest first, and each
+lookup task runs under a time limit (``ACL_FORMAL_TIMEOUT``, 3600 s). ``ACL_FORMAL_TASKS``
+selects tasks, and the default list is the one CI runs. Only a PASS in a task's status file counts. A task that
 is stopped or crashes is UNDECIDED, TIMEOUT or ERROR and fails the run. The summary gives
 each task's result, engine, mode, depth or k (with the first checked step where the task
 skips earlier ones), wall seconds and CPU seconds (user and system of sby, yosys and the
@@ -254,7 +256,7 @@ the update engine's outputs cut to free values, so they hold for any command seq
      - cover, depth 16
 
 The times below come from one ``dv/formal/run.sh`` run of the seven tasks that CI runs, one
-at a time (``FORMAL_JOBS=1``), on a shared eight-core machine with place-and-route and other
+at a time (one job), on a shared eight-core machine with place-and-route and other
 proof runs beside it, so the wall seconds are inflated and the CPU seconds are the figure to
 compare. The same seven tasks took 3,488 CPU seconds in CI before the changes below
 (``latency`` about 1,815, ``bloom`` about 1,001). The CPU seconds of one task move from run
