@@ -92,7 +92,7 @@ ct-churn:
 	TESTS=dv/ct/tests/churn.txt OUT_DIR=build/ct-churn SKIP_UNITS=1 bash dv/run_tests.sh ct
 
 model:
-	status=0; bash dv/murphi/run.sh || status=1; bash dv/ct/murphi/run.sh || status=1; exit $$status
+	status=0; bash dv/murphi/run.sh acl || status=1; bash dv/murphi/run.sh ct || status=1; exit $$status
 
 # both blocks' tasks share one job pool (FORMAL_JOBS, by default the number of cores)
 formal:

@@ -910,7 +910,7 @@ Model of the pipeline
 
 ``dv/ct/murphi/bank_pipeline.m`` models one bank cycle by cycle: the issue choice, the
 hazard and forwarding rules, the U and W stages, the cancel and replay of the operation in
-C, and every relocation micro-operation. ``dv/ct/murphi/run.sh`` checks it with rumur in
+C, and every relocation micro-operation. ``dv/murphi/run.sh ct`` checks it with rumur in
 the geometries below.
 
 ==========  =====  =====  ====  =====================================================

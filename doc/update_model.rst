@@ -2,7 +2,7 @@ Update protocol model
 =====================
 
 The hitless-update protocol (generations, commit, cleanup and relocation) is model-checked
-in Murphi with rumur before its RTL is written. ``make model`` runs ``dv/murphi/run.sh``,
+in Murphi with rumur before its RTL is written. ``make model`` runs ``dv/murphi/run.sh acl``,
 which translates each model, compiles it with ``cc -O2 -mcx16 -pthread``, runs it for at
 most 300 s and fails unless the verifier reports no error. Every invariant, assertion,
 liveness property and cover counts: a cover that is never reached is an error, so the
