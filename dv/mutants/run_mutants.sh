@@ -33,17 +33,21 @@ if command -v ccache >/dev/null; then
 fi
 export groups
 
-# the copies keep each enabled unit out of line and every generated file apart, so that a
-# mutant changes only its own unit's files and the compiler cache holds the rest. They also
-# build without the precompiled header, whose file differs from build to build and would make
-# every lookup in the cache miss
+# the flow table's copies keep each enabled unit out of line and every generated file apart, so
+# that a mutant changes only its own unit's files and the compiler cache holds the rest. They
+# also build without the precompiled header, whose file differs from build to build and would
+# make every lookup in the cache miss. The lookup engine's builds took longer this way and keep
+# Verilator's defaults
 options=$root/$out/options.f
-{ echo '`verilator_config'
-  grep -v '^\s*#' "$enabled" | awk 'NF {n = split($1, path, "/"); sub(/\.sv$/, "", path[n])
-    printf "no_inline -module \"%s\"\n", path[n]}'
-} >"$out/units.vlt"
-echo "$root/$out/units.vlt" >"$options"
-export BUILD_MAKE_ARGS="VK_PCH_I_FAST= VK_PCH_I_SLOW="
+: >"$options"
+if [ "$block" = ct ]; then
+  { echo '`verilator_config'
+    grep -v '^\s*#' "$enabled" | awk 'NF {n = split($1, path, "/"); sub(/\.sv$/, "", path[n])
+      printf "no_inline -module \"%s\"\n", path[n]}'
+  } >"$out/units.vlt"
+  echo "$root/$out/units.vlt" >"$options"
+  export BUILD_MAKE_ARGS="VK_PCH_I_FAST= VK_PCH_I_SLOW="
+fi
 export options
 
 # the flow table's top-level tests run long enough at -O0 to repay an optimised build, while a
@@ -57,11 +61,10 @@ make_copy() {
   local copy=$1
   mkdir -p "$copy"
   cp -r "$root/rtl" "$root/dv" "$root/lint" "$copy"/
-  local list
-  for list in "$copy"/dv/tb/cza_tb.f "$copy"/dv/unit/*/files.f "$copy"/dv/ct/tb/cza_ct_tb.f \
-              "$copy"/dv/ct/unit/bank/files.f; do
-    echo "-f $options" >>"$list"
-  done
+  if [ "$block" = ct ]; then
+    echo "-f $options" >>"$copy/dv/ct/tb/cza_ct_tb.f"
+    echo "-f $options" >>"$copy/dv/ct/unit/bank/files.f"
+  fi
 }
 
 run_mutant() {
