@@ -822,6 +822,12 @@ whose test still passes fails the run unless ``dv/ct/mutants/waived.txt`` lists 
 reason. A row whose line cannot be found by its number or its text is reported as GONE and
 fails the run.
 
+The copies keep every enabled unit out of line (``no_inline``) and build without the
+precompiled header, so that a row recompiles only its own unit and finds the rest in the
+compiler cache that the baseline filled. The top-level tests build at ``-O1``, because they
+run about ten times as fast as at ``-O0`` and a row recompiles one small file, and the unit
+testbench builds at ``-O0``.
+
 A row listed in ``dv/ct/mutants/equivalent.txt`` is proved equivalent to the unchanged
 design instead of being run against a test. ``bash dv/ct/mutants/prove.sh ID`` applies the
 row to a copy (or takes the runner's copy), builds a wrapper for both designs from the
