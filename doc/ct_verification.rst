@@ -661,29 +661,25 @@ Properties
      - top
      - cover, depth 26, not in the default list
 
-The figures below are from one run of the default list, one task at a time, on the shared
-eight-core machine with a layout run beside it, so the wall seconds are inflated and the
-CPU seconds are the figure to compare.
+The figures below are from the formal stage of the CI run given in the lookup engine's
+verification document (Sign-off, Checks in CI), two tasks at a time on two cores.
 
 ======================  ======  ============  =======  ===========
 task                    result  engine        depth    CPU seconds
 ======================  ======  ============  =======  ===========
-``order``               PASS    abc bmc3      24       138
-``events``              PASS    abc bmc3      26       171
-``last_write``          PASS    abc bmc3      9        68
-``occupancy``           PASS    abc bmc3      12       70
-``one_slot``            PASS    abc bmc3      12       184
-``latency``             PASS    smtbmc yices  k=14     45
-``latency_dispatch``    PASS    smtbmc yices  k=3      2
-``latency_resolve``     PASS    smtbmc yices  k=2      1
-total                                                  679
+``events``              PASS    abc bmc3      26       157
+``order``               PASS    abc bmc3      24       136
+``one_slot``            PASS    smtbmc yices  12       108
+``occupancy``           PASS    abc bmc3      12       65
+``last_write``          PASS    smtbmc yices  9        38
+``latency``             PASS    smtbmc yices  k=14     16
+``latency_dispatch``    PASS    smtbmc yices  k=3      1
+``latency_resolve``     PASS    smtbmc yices  k=2      0
+total                                                  521
 ======================  ======  ============  =======  ===========
 
-The three latency figures come from a later run of those tasks alone, one at a time, at
-48 CPU seconds together and 252 MB at most. ``latency_cover`` took 83 CPU seconds and
-557 MB. A run of the whole default list, two tasks at a time on the loaded machine, passed
-every task in 1,494 CPU seconds, with the bounded tasks at two to three times the figures
-above and no process above 3.6 GB. The depths of the bounded tasks are the largest that kept
+``latency_cover`` took 83 CPU seconds and 557 MB in a run of its own. No task of the list
+uses more than 3.6 GB. The depths of the bounded tasks are the largest that kept
 the list near 800 CPU seconds. One cycle more roughly doubles or triples a task's solver
 time, and ``last_write`` at depth 10 ran for more than four minutes in its last cycle alone.
 A planted fault on a copy of the bank, in which a packet that forwards from one ahead takes

@@ -477,13 +477,14 @@ current figures.
 Checks in CI
 ------------
 
-``bash .ci/run`` starts ``make formal`` and ``make elab`` in the background, runs ``make
-lint``, ``make test``, ``make coverage`` and ``make mutants`` one after another, and then
-collects the two background stages. Each stage prints its wall time and the CPU seconds of
-all its processes on a ``ci:`` line, and a failure in any of them fails CI. Every stage
-covers both blocks. CI runs every formal task of the lookup engine except the engine-level
-Bloom cover task, with the ``bloom`` task bounded at depth 15, and the flow table's default
-proof list.
+``bash .ci/run`` runs ``make lint`` with ``make elab`` beside it, then ``make formal``,
+``make test``, ``make coverage`` and ``make mutants`` one after another. Each stage prints
+its wall time and the CPU seconds of all its processes on a ``ci:`` line, and a failure in
+any of them fails CI. Every stage covers both blocks. Apart from elab, which is
+single-threaded, every stage has the machine to itself, because two jobs that share a core
+each take more CPU time than either alone. CI runs every formal task of the lookup engine
+except the engine-level Bloom cover task, with the ``bloom`` task bounded at depth 15, and
+the flow table's default proof list, all in one pool with the longest tasks first.
 
 ``make test`` runs ``dv/run_tests.sh acl`` and then ``dv/run_tests.sh ct``, and each prints a
 line ``N passed, N failed``. The runner builds each testbench configuration of the block
@@ -499,12 +500,11 @@ every build. The testbench configuration ``dv/tb/cza_tb.vlt`` keeps the entry co
 inputs as variables and the FIFO as a module of its own, so that Verilator emits one copy of
 the entry-compare code for all 16 banks.
 
-CI must use at most 10,000 CPU seconds, which is 100 minutes on two cores. The latest run
-of ``.ci/run`` was made on a clean clone with an empty HOME, on eight cores. Lint, test and
-elab passed in it. Its coverage stage failed on the flow table's two FIFO wrappers, which
-carry no coverage points, and with their exclusions the coverage report passes on the same
-run's data. The mutant and formal stages were run after it in the same clone, side by side
-as in CI.
+CI must use at most 10,000 CPU seconds and 100 minutes on two cores, and the two blocks aim
+at 7,500 CPU seconds and 75 minutes. The figures below are the ``ci:`` lines of one run of
+``env -i PATH="$PATH" HOME=<empty folder> taskset -c 0,1 bash .ci/run`` on a clean clone,
+with nothing else on the machine. It passed in 3,256 s, and its stages used 6,403 CPU
+seconds.
 
 .. list-table::
    :header-rows: 1
@@ -515,39 +515,30 @@ as in CI.
      - CPU (s)
      - notes
    * - ``make lint``
-     - 49
-     - 152
+     - 68
+     - 67
      - both blocks, shipped builds and ranges
-   * - ``make test``
-     - 1,419
-     - 6,162
-     - lookup 86 passed and 1 known failure, flow table 56 passed, bank unit bench 18
-       passed
    * - ``make elab``
-     - 190
-     - 208
-     - in the background
+     - 79
+     - 78
+     - beside lint
+   * - ``make formal``
+     - 796
+     - 1,575
+     - every task passed; lookup 1,054 CPU s (``bloom`` 730), flow table 521
+   * - ``make test``
+     - 1,447
+     - 2,889
+     - lookup 86 passed and 1 known failure, flow table 74 passed (56 top-level lines and
+       18 bank unit-bench lines); builds 853 and 873 CPU s, simulation 497 and 644
    * - ``make coverage``
      - 3
-     - 6
-     - failed on the two wrappers in the run, passes on its data with their exclusions
+     - 3
+     - both blocks passed
    * - ``make mutants``
-     - 1,274
-     - 5,193
-     - run after the CI run, beside formal; lookup 28 killed and 2 waived, flow table 26
-       killed and 4 proved
-   * - ``make formal``
-     - 2,172
-     - 3,416
-     - run after the CI run, beside mutants; every task passed (lookup 2,131 CPU s,
-       ``bloom`` 1,326; flow table 1,285)
-
-The stages together used 15,136 CPU seconds, so the budget is not met. Divided over two
-cores that is about 126 minutes, over the 100-minute limit. That figure is derived from the
-CPU seconds and was not measured under two cores. On eight cores the stages fit in about 46
-minutes of wall time. The test stage's simulations used 2,303 CPU seconds (lookup engine
-1,023, flow table 1,125, bank unit bench 155), so about 3,860 went to the 16 testbench
-builds.
+     - 931
+     - 1,791
+     - lookup 28 killed and 2 waived, flow table 26 killed and 4 proved
 
 Coverage
 --------

@@ -99,7 +99,6 @@ proofs* and *Bloom prefilter proof*.
 - The logic that joins the pieces of the dispatcher, the command processor, the table update and the update engine has no layout of its own, because those units are laid out in pieces under 40,000 cells.
 - The table update's bank channel met timing, but its detailed routing peaked at about 22 GB of the machine's 23 GB, so a pin-heavy unit of this size is at the limit of this machine.
 - The gate-level `line_rate` runs on a 4/2/4 netlist only, because Verilator did not finish building the 8/4/16 netlist (379,382 cells) within an hour.
-- CI does not meet its budget, because its stages used 15,136 CPU seconds on eight cores (test 6,162, mutants 5,193, formal 3,416) against 10,000.
 
 ## Connection-tracking flow table
 
@@ -202,21 +201,23 @@ of the netlist checks are in the flow table's verification document, *Sign-off*.
 
 ## Checks
 
-CI (`bash .ci/run`) runs `make lint`, `make test`, `make elab`, `make coverage`,
-`make formal` and `make mutants`, each for both blocks, and a failure in any stage fails
-CI. `make model` (Debian package rumur), `make ct-churn`, `make synth`, `make pnr` and the
-netlist checks (`make gates`, `make ct-gates`) run outside CI. The verification documents
-describe what each target checks.
+CI (`bash .ci/run`) runs `make lint` with `make elab` beside it, then `make formal`,
+`make test`, `make coverage` and `make mutants`, each for both blocks, and a failure in any
+stage fails CI. `make model` (Debian package rumur), `make ct-churn`, `make synth`, `make pnr`
+and the netlist checks (`make gates`, `make ct-gates`) run outside CI. The verification
+documents describe what each target checks.
 
-CI must use at most 10,000 CPU seconds, which is 100 minutes on two cores. The table below
-is left empty for the next measurement on two cores (`taskset -c 0,1`, a clean clone and an
-empty HOME), from the `ci:` lines of the log.
+CI must use at most 10,000 CPU seconds and 100 minutes on two cores, and the two blocks aim
+at 7,500 CPU seconds and 75 minutes, to leave room for a third. The figures below are the
+`ci:` lines of one run of `env -i PATH="$PATH" HOME=<empty folder> taskset -c 0,1 bash .ci/run`
+on a clean clone, with nothing else on the machine. It passed in 3,256 s (54 minutes), and
+its stages used 6,403 CPU seconds.
 
 | stage | wall time (s) | CPU time (s) |
 |---|---|---|
-| `make lint` | | |
-| `make test` | | |
-| `make elab` | | |
-| `make coverage` | | |
-| `make mutants` | | |
-| `make formal` | | |
+| `make lint` | 68 | 67 |
+| `make elab` (beside lint) | 79 | 78 |
+| `make formal` | 796 | 1,575 |
+| `make test` | 1,447 | 2,889 |
+| `make coverage` | 3 | 3 |
+| `make mutants` | 931 | 1,791 |
