@@ -255,15 +255,9 @@ the update engine's outputs cut to free values, so they hold for any command seq
      - smtbmc yices
      - cover, depth 16
 
-The times below come from one ``dv/formal/run.sh`` run of the seven tasks that CI runs, one
-at a time (one job), on a shared eight-core machine with place-and-route and other
-proof runs beside it, so the wall seconds are inflated and the CPU seconds are the figure to
-compare. The same seven tasks took 3,488 CPU seconds in CI before the changes below
-(``latency`` about 1,815, ``bloom`` about 1,001). The CPU seconds of one task move from run
-to run. An earlier run, two tasks at a time, gave 243 for ``generation``, 170 for
-``latency`` and 61 for ``order``, and earlier runs of the tasks that did not change gave
-about twice the figures below (447 for ``generation``, 121 for ``order``). The ``bloom``
-task ran at depth 12 in this table and now runs at depth 15 (see the Bloom section below).
+The times below are those of the formal stage of the CI run given under Sign-off, two tasks
+at a time on two cores, beside the flow table's tasks. The CPU seconds of one task move from
+run to run by about a tenth.
 
 .. list-table::
    :header-rows: 1
@@ -273,38 +267,38 @@ task ran at depth 12 in this table and now runs at depth 15 (see the Bloom secti
      - result
      - wall (s)
      - CPU (s)
+   * - ``bloom`` (depth 15)
+     - PASS (bounded, not decided)
+     - 754
+     - 730
    * - ``generation``
      - PASS (bounded)
-     - 254
-     - 201
-   * - ``bloom`` (depth 12)
-     - PASS (bounded, not decided)
-     - 652
-     - 480
+     - 156
+     - 156
    * - ``latency``
      - PASS (bounded)
-     - 155
-     - 152
+     - 114
+     - 114
    * - ``order``
      - PASS (bounded)
-     - 54
-     - 53
+     - 43
+     - 43
    * - ``bloom_datapath_shipped``
      - PASS
-     - 5
-     - 5
+     - 4
+     - 4
    * - ``bloom_datapath_cover``
      - PASS
      - 4
-     - 5
+     - 4
    * - ``bloom_datapath``
      - PASS
-     - 2
-     - 2
+     - 3
+     - 3
    * - total
      -
      -
-     - 898
+     - 1,054
 
 The latency task follows one key instead of the oldest one. A free input picks any key at
 its acceptance, so every key is covered. The harness counts the keys in flight ahead of it
@@ -459,12 +453,11 @@ that checks the engine against the live-entry contract one operation at a time f
 state that meets them. Neither was written, and no further attempt was made.
 
 The ``bloom`` task therefore runs as a bounded check at depth 15. A pass means no failure in
-the first 15 cycles from any start that meets the invariant, and it is not a proof. On an
-otherwise idle machine depth 12 took 427 CPU seconds (in CI), depth 14 took 533 and depth 15
-took 623. Depth 15 is the largest depth measured that still ends within the wall time of
-the CI stages that run beside the formal stage, and it adds about 200 CPU seconds to a CI
-run of about 6,800. Deeper runs slow down quickly: with two runs side by side, step 16
-alone took more than five minutes, and a depth-18 run had not finished after 19 minutes. The cover task ``bloom_check_reached`` (depth 45)
+the first 15 cycles from any start that meets the invariant, and it is not a proof. It takes
+730 CPU seconds in CI, about a ninth of the run's CPU time, and it is the longest task, so
+it sets the formal stage's wall time on two cores. One cycle more costs far more: with two
+runs side by side, step 16 alone took more than five minutes, and a depth-18 run had not
+finished after 19 minutes. The cover task ``bloom_check_reached`` (depth 45)
 stays out of the default list and of CI, and it was not rerun.
 
 Sign-off
