@@ -149,17 +149,17 @@ grep -q '^unit_' <<<"$tests" && skip_units=
 base=$out/baseline
 make_copy "$base"
 if [ "$block" = ct ]; then
-  # Verilator's makefile adds OPT to every compile, so the baseline sets it as the mutant runs
-  # do, or no object of the bank bench is found in the cache
+  # Verilator's makefile adds OPT to every compile, so the baselines take it from the same
+  # function as the mutant runs, or no object is found in the cache
   if grep -qx unit_bank <<<"$tests"; then
-    (cd "$base" && UNIT_TESTS=dv/ct/mutants/unit_bank.txt ONLY=unit_bank OPT=-O0 JOBS="$jobs" \
-      bash dv/run_tests.sh ct) >"$out/baseline_unit.log" 2>&1 || true
+    (cd "$base" && UNIT_TESTS=dv/ct/mutants/unit_bank.txt ONLY=unit_bank \
+      OPT=$(level_of_test unit_bank) JOBS="$jobs" bash dv/run_tests.sh ct) >"$out/baseline_unit.log" 2>&1 || true
   fi
   (cd "$base" && TESTS="$root/$out/baseline.list" SKIP_UNITS=1 OPT=$(level_of_test top) JOBS="$jobs" \
     bash dv/run_tests.sh ct) >"$out/baseline.log" 2>&1 || true
   results=$base/build/ct-dv/run/results.txt
 else
-  (cd "$base" && TESTS="$root/$out/baseline.list" SKIP_UNITS=$skip_units OPT=-O0 JOBS="$jobs" \
+  (cd "$base" && TESTS="$root/$out/baseline.list" SKIP_UNITS=$skip_units OPT=$(level_of_test top) JOBS="$jobs" \
     OUTPUT_GROUPS=$groups bash dv/run_tests.sh acl) >"$out/baseline.log" 2>&1 || true
   results=$base/build/test/results.txt
 fi
