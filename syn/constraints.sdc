@@ -39,13 +39,19 @@ foreach port [all_inputs -no_clocks] {
   }
 }
 
-# upstream clock-to-output and logic (max), and its fastest clock-to-output at BC (min)
+# upstream clock-to-output and logic, and downstream logic and setup
 set_input_delay -max 350 {*}$io_reference $data_inputs
-set_input_delay -min 40 {*}$io_reference $data_inputs
-# downstream logic and setup (max), and its hold time of about 10 ps plus 10 ps of skew between
-# the two units' sinks (min)
 set_output_delay -max 350 {*}$io_reference [all_outputs]
-set_output_delay -min -20 {*}$io_reference [all_outputs]
+
+# the minimum delays are one hold budget that every unit shares, so that they compose where
+# one unit drives another. each output is checked to hold for hold_budget after the clock at
+# its unit's reference flip-flop, and each input may change as early as that budget less the
+# clock skew between the reference flip-flops of two units. the hold times of the capturing
+# flip-flops are checked in the capturing unit's own run, from its input delay
+set hold_budget 20
+set unit_skew 10
+set_input_delay -min [expr {$hold_budget - $unit_skew}] {*}$io_reference $data_inputs
+set_output_delay -min [expr {-$hold_budget}] {*}$io_reference [all_outputs]
 
 # rst_ni is asynchronous and its release is synchronised inside the block, so no path from the
 # port is timed
