@@ -308,11 +308,14 @@ handle, the canonical key, the orientation, the state and the mark. The handle a
 a creation are those of the new entry. Those of an expiry are the entry's location and state
 when it was removed. Insert commands, deletions by command and flushes produce no event.
 
-Each event kind can be disabled in ``CONTROL``. A disabled kind produces nothing and counts
-nothing. Each bank has an event buffer of ``event_buffer_depth`` entries. The buffers drain
+Each event kind can be disabled in ``CONTROL``. A disabled kind produces no event and counts
+in neither ``EVENTS`` nor its drop counter. ``EXPIRED`` counts every expiry whatever the
+enables. Each bank has an event buffer of ``event_buffer_depth`` entries. The buffers drain
 round-robin into the event FIFO, one event per cycle, and the FIFO feeds the event port.
 Events never stall a bank, so an event that finds its bank's buffer full is dropped, counted
-in its kind's drop counter and sets the kind's sticky bit.
+in its kind's drop counter and sets the kind's sticky bit. Creation events can therefore be
+dropped with the event port ready, when the banks together offer more than one event per
+cycle, as in a creation flood during a pass that expires entries.
 
 Maintenance slot
 ================
@@ -893,10 +896,10 @@ Events
 
 Creations by packets enter a bank event queue of eight entries in the W stage. The
 expiries of a scan row pair are loaded into an expiry batch (up to eight entries) and
-emitted one per cycle. Queue entries that are older than the batch leave first, so the
-bank emits its events in operation order. ``event_valid_o`` and ``event_o`` are
-registered, and ``counts_o.expired`` pulses with every expiry event, so expiries are
-counted one per cycle.
+emitted one per cycle, in way order, and in slot order within a way. Queue entries that
+are older than the batch leave first, so the bank emits its events in operation order.
+``event_valid_o`` and ``event_o`` are registered, and ``counts_o.expired`` pulses with
+every expiry event, so expiries are counted one per cycle.
 
 Initialisation walk
 -------------------
@@ -1067,8 +1070,10 @@ Event filtering and drops
 -------------------------
 
 ``CONTROL[2]`` and ``CONTROL[3]`` are sampled in the cycle in which the bank offers the
-event. An event of a disabled kind is discarded there. It takes no buffer entry and counts
-nothing. Events already buffered are delivered when their kind is disabled later.
+event. An event of a disabled kind is discarded there and takes no buffer entry. A disabled
+kind produces no event and counts in neither ``EVENTS`` nor its drop counter. ``EXPIRED``
+counts every expiry whatever the enables. Events already buffered are delivered when their
+kind is disabled later.
 
 An event of an enabled kind is dropped when its bank's buffer is full at the start of the
 cycle, even when the arbiter drains that buffer in the same cycle. The drops of each kind
@@ -1165,7 +1170,8 @@ bit          source
 
 ``OCCUPANCY`` is the sum of the banks' valid entry counts, taken through two register
 stages (groups of four banks, then the groups). ``FIFO_LEVELS`` and ``RSP_LEVEL`` show the
-levels of the cycle in which the data is sampled.
+levels at the start of the cycle in which the data is sampled, two cycles after the address
+handshake.
 
 Sticky bits are set by their events and cleared by a write of one. A set and a clear of one
 bit in the same cycle leave it set. ``STICKY[2]`` and ``STICKY[3]`` read one from the second

@@ -28,7 +28,8 @@ The key and result ports follow the usual valid/ready rules. A valid output hold
 until it is taken, and a key offer may be withdrawn or changed at any cycle, because only
 the cycle of the handshake counts. ``key_ready_o`` and every AXI4-Lite ready output are
 driven only by registers, so no ready depends on an input in the same cycle. All are low
-while ``rst_ni`` is low, and ``key_ready_o`` stays low during the initialisation walk.
+while ``rst_ni`` is low, and ``key_ready_o`` stays low during the initialisation walk. The
+AXI4-Lite readies rise at the third rising edge of ``clk_i`` after ``rst_ni`` is released.
 
 Results leave in acceptance order, exactly one per accepted key. A key accepted in the same
 cycle as any register or command access sees the rule set of its generation only.
@@ -37,12 +38,13 @@ AXI4-Lite
 =========
 
 The slave has a 12-bit byte address and 32-bit data. It takes one write and one read at a
-time. A write needs both its address and its data, which may arrive in either order or
-together, and answers on the B channel. Byte strobes and protection bits are ignored, so
-every write writes the whole word. Reads and writes are independent. A read whose address
-is taken in the same cycle as the later half of a write, or after it, sees the write's
-effect. Every access answers within a few cycles,
-whatever the state of the engine, because no access waits for the command processor.
+time. A new write address or data is taken only after the B handshake, and a new read
+address only after the R handshake. A write needs both its address and its data, which may
+arrive in either order or together, and answers on the B channel. Byte strobes and
+protection bits are ignored, so every write writes the whole word. Reads and writes are
+independent. A read whose address is taken in the same cycle as the later half of a write,
+or after it, sees the write's effect. Every access answers within a few cycles, whatever
+the state of the engine, because no access waits for the command processor.
 
 Responses are OKAY, except SLVERR for a write to a full command FIFO, for a command data
 write dropped after an earlier drop (see below), for a read or write of a reserved address

@@ -287,10 +287,10 @@ action, rule ID) and two generation valid bits per entry in flops. Every accepte
 searched with its generation, the best match is chosen by a pipelined max tree, and the
 result is written into the key's reorder entry 2 + log2(CAM entries) cycles after the
 accept register (8 in the shipped build). Contents are written only into a free entry, and
-an entry is freed only after its generation has drained, so a search never sees an entry
-change under it.
-Entries are written by the update engine. An entry is free when both its valid bits are
-clear.
+an entry that keys can see is freed only after its generation has drained, so a search never
+sees an entry change under it. Entries are written by the update engine. An entry is free
+when both its valid bits are clear. An entry added and deleted in one transaction is free at
+once, because no key can see it.
 
 Default table
 -------------
@@ -353,7 +353,8 @@ bucket with both valid bits set, waits until every key accepted before that writ
 has left the engine (the drain barrier), and then frees the original slot by overwriting it
 with the next step's entry. The last step writes the new rule into the slot that the first
 resident left. Relocations keep the Bloom and counter state, and need no touched record.
-When several chains exist, which one is taken is not specified.
+The chain taken is one of the shortest. Which of them, and which free slot ends it, is not
+specified.
 
 When no chain exists within the depth, the rule goes to the lowest free CAM entry with its
 tuple mask, staged in the next generation with an add record. Such a rule sets no Bloom bit
@@ -381,8 +382,8 @@ delete record holding the tuple, hash A and location. An entry valid in both gen
 becomes valid in the current one only and stays occupied until cleanup. An entry added in
 the same transaction becomes free at once and can be reused, because no key can see it. No
 counter is decremented before cleanup. When neither bucket holds the rule, the CAM entries
-that hold tuple rules of that tuple are searched for it, one per cycle. A rule that is not
-found answers NOT_FOUND. Delete
+that hold tuple rules of that tuple are searched for it in index order, one per cycle, and
+the lowest matching entry is taken. A rule that is not found answers NOT_FOUND. Delete
 ternary clears the next bit of the CAM entry at the given index when its rule ID matches,
 and answers NOT_FOUND otherwise.
 
@@ -408,8 +409,9 @@ zero. It then walks the touched list in record order.
 
 * An add record settles its slot or CAM entry, so both of its bits equal its bit of the new
   generation.
-* A delete record settles its slot or CAM entry, decrements the three counters named by the
-  record once, and clears every Bloom bit whose counter reaches zero.
+* A delete record settles its slot or CAM entry. A delete record of a table slot also
+  decrements the three counters named by the record once and clears every Bloom bit whose
+  counter reaches zero. A delete record of a CAM entry decrements nothing.
 * A default record writes its action into the field of the now inactive generation only.
   The active field already holds the last action staged in the transaction, so writing it
   again could put back a superseded action.
@@ -459,8 +461,8 @@ each Bloom array, one counter word of each tuple and one default-table word per 
 takes as many cycles as the larger of the Bloom word count and the two generations' default
 words together (256 in the shipped build). ``STATE`` shows the steps done. ``key_ready_o``
 stays low and the command processor stays idle until the walk has finished. The AXI4-Lite
-port answers from the first cycle after reset, and commands written during the walk wait in
-the command FIFO.
+readies rise at the third rising edge of ``clk_i`` after ``rst_ni`` is released, and
+commands written during the walk wait in the command FIFO.
 
 Latency
 =======
