@@ -175,7 +175,7 @@ test                     stimulus and checks
 ``table_full``           both buckets full with no path: results FULL, insert FULL, region
                          unchanged
 ``event_drops``          event port held during 400 creations: taken plus dropped equals produced,
-                         sticky bit set and cleared; a disabled kind counts nothing
+                         sticky bit set and cleared; a disabled kind counts no event and no drop
 ``mass_expiry``          70 % of the table expires in one tick with the event port ready: no
                          expiry event lost
 ``tick_changes``         ``TICK_PERIOD`` below its minimum refused, period and timeout changed
@@ -643,7 +643,7 @@ Properties
      - bounded, depth 12
    * - ``events`` (``no_event_drop_when_ready``)
      - with the event port always ready, ``drop_o``, ``create_drops_o`` and
-       ``expire_drops_o`` stay zero
+       ``expire_drops_o`` stay zero (within the depth, see *Reach of the bounds*)
      - top
      - bounded, depth 26
    * - ``bank_cover`` (``bank_paths_reached``)
@@ -779,6 +779,12 @@ The bounded tasks therefore leave these out, and the assertions in simulation co
 * more than a few results at the port, for ``order``,
 * a bank buffer filled by a long run of creations, for ``events``, which the event FIFO at
   this size drains at four events in five cycles.
+
+The property of ``events`` and of ``no_drop_when_ready_a`` is stronger than the
+specification. Its *Events* section lets creation events be dropped with the event port
+ready when the banks together offer more than one event per cycle, as in a creation flood
+during a pass that expires entries. No test and no proof reaches that case, so the
+assertion has never fired, and a test that reaches it would stop on it.
 
 Assertions in simulation
 ------------------------

@@ -193,6 +193,7 @@ of the netlist checks are in the flow table's verification document, *Sign-off*.
 - An insert command that relocates exceeds the maintenance slot's limit of two RAM cycles, because it runs its whole relocation, up to seven more RAM cycles, inside its slot.
 - A single flow whose key is hit by a command in every maintenance slot runs at 0.895 results per clock in the bank unit bench, below 31/32, because each command breaks the flow's same-key chain (0.992 results/clock with a command every 256 cycles).
 - At the proof size (an event FIFO of 4 entries) the event port carries at most 0.8 events per cycle, because the admission limit counts the five-stage event path. From 5 entries on it carries one per cycle.
+- The assertion `no_drop_when_ready_a` and the `events` proof say that no event is dropped while the event port has been ready, which is stronger than the specification, because creation events can be dropped with the port ready when the banks together offer more than one event per cycle. No test or proof reaches that case, so a test that does would stop on the assertion.
 - The testbench orders a scan expiry against packets only within its due tick, because a scan row pair's window is its whole due tick.
 - A creation at a running flush's front is accepted on both sides of it within the flush's total (8 of 24 at the shipped build and 2 of 12 at 64 rows in `flush_create`), because the testbench knows the front only from the pass bound and from outcomes that show it.
 - A read by handle is ordered against racing packets only up to the `RSP_LEVEL` read that first shows its response, because that read comes a few cycles after the response entered the FIFO.
