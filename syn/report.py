@@ -174,6 +174,9 @@ def report_synth(folder, design):
         print("largest modules, cells with submodules")
         for count, _, name in sorted(modules, reverse=True)[:MODULE_COUNT]:
             print(f"  {count:8d}  {name}")
+    met = worst >= 0 and total >= 0
+    print(f"result        {'met' if met else 'missed'}")
+    return met
 
 
 def report_layout(folder, design):
@@ -197,6 +200,7 @@ def report_layout(folder, design):
            and all(figures[(check, corner)][0] >= 0
                    for check in ("setup", "hold") for corner in ("WC", "BC")))
     print(f"result        {'met' if met else 'missed'}")
+    return met
 
 
 def main():
@@ -204,10 +208,9 @@ def main():
         fail("usage: report.py synth|layout REPORTS_DIR DESIGN_NAME")
     folder = Path(sys.argv[2])
     design = sys.argv[3]
-    if sys.argv[1] == "synth":
-        report_synth(folder, design)
-    else:
-        report_layout(folder, design)
+    report = report_synth if sys.argv[1] == "synth" else report_layout
+    if not report(folder, design):
+        fail(f"{design} missed its {sys.argv[1]} criteria")
 
 
 if __name__ == "__main__":
