@@ -53,7 +53,8 @@ foreach corner {WC BC} {
   foreach {check type} {setup max hold min} {
     set worst [sta::time_sta_ui [sta::worst_slack_scene $scene $type]]
     set total [sta::time_sta_ui [sta::total_negative_slack_scene_cmd $scene $type]]
-    puts $channel "$check $corner [format %.1f $worst] [format %.1f $total]"
+    # unrounded, because a slack of -0.04 ps printed as -0.0 would read as met
+    puts $channel "$check $corner $worst $total"
   }
 }
 close $channel
