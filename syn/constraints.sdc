@@ -50,7 +50,14 @@ set_output_delay -max 350 {*}$io_reference [all_outputs]
 # flip-flops are checked in the capturing unit's own run, from its input delay
 set hold_budget 20
 set unit_skew 10
-set_input_delay -min [expr {$hold_budget - $unit_skew}] {*}$io_reference $data_inputs
+set input_hold [expr {$hold_budget - $unit_skew}]
+# a unit without flip-flops sits inside a path between two clocked units and takes the
+# driving unit's clock, so its inputs get the whole budget and the skew is charged once, at
+# the capturing unit's inputs
+if {$reference_pin eq ""} {
+  set input_hold $hold_budget
+}
+set_input_delay -min $input_hold {*}$io_reference $data_inputs
 set_output_delay -min [expr {-$hold_budget}] {*}$io_reference [all_outputs]
 
 # rst_ni is asynchronous and its release is synchronised inside the block, so no path from the
