@@ -1,10 +1,22 @@
 # hold repair at a unit's inputs needs a buffer on nearly every input bit, more than the
-# resizer's default cap of 20 percent of the instances, so the cap is lifted
+# resizer's default cap of 20 percent of the instances, so the cap is lifted to its limit of
+# 100. a unit with fewer cells than the hold buffers it needs (the default table, whose port
+# paths to the macros need about three buffers each) still reaches that cap, so the repair is
+# called again, with the cap taken from the grown design, and a run that is still capped fails
 if {[info procs cza_repair_timing_helper] eq ""} {
   rename repair_timing_helper cza_repair_timing_helper
   proc repair_timing_helper { args } {
     cza_report_insertion
-    cza_repair_timing_helper {*}$args -max_buffer_percent 100
+    for {set pass 1} {$pass <= 4} {incr pass} {
+      if {![catch {cza_repair_timing_helper {*}$args -max_buffer_percent 100} message]} {
+        return
+      }
+      if {![string match *RSZ-0060* $message]} {
+        error $message
+      }
+      puts "cza repair pass $pass reached the buffer cap"
+    }
+    error "timing repair still at the buffer cap after four passes"
   }
 }
 
