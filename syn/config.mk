@@ -46,6 +46,13 @@ export HOLD_SLACK_MARGIN ?= 10
 export NUM_CORES ?= 3
 export PRE_CTS_TCL = $(CZA_ROOT)/syn/hold_repair.tcl
 
+# units whose inputs reach RAM macro pins through little logic. the macros' hold time of 50 ps
+# at BC leaves those paths within a few ps of zero after routing, so the repair before routing
+# aims at 25 ps (cza_touched_list ended at -3.4 ps after a repair to 10)
+ifneq ($(filter cza_touched_list cza_bloom_filter cza_default_table cza_entry_compare,$(DESIGN_NAME)),)
+export HOLD_SLACK_MARGIN = 25
+endif
+
 # the flow's CTS arguments plus -no_insertion_delay, which puts the RAM macros on the same tree
 # as the flip-flops. by default CTS builds them a tree of their own and pads the faster tree
 # with delay buffers sized from placement estimates, although the fakeram Liberty gives the
