@@ -60,8 +60,9 @@ if {$reference_pin eq ""} {
 set_input_delay -min $input_hold {*}$io_reference $data_inputs
 set_output_delay -min [expr {-$hold_budget}] {*}$io_reference [all_outputs]
 
-# rst_ni is asynchronous and its release is synchronised inside the block, so no path from the
-# port is timed
+# rst_ni is the block's asynchronous reset, released through the synchroniser inside the block,
+# so no path from the port is timed. a unit's rst_ni comes from that synchroniser's flip-flop,
+# and its release to the unit's reset pins is left untimed by this exception
 set reset_port [get_ports -quiet rst_ni]
 if {[llength $reset_port]} {
   set_false_path -from $reset_port
