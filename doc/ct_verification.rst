@@ -1060,9 +1060,9 @@ corner at 575 MHz before placement.
      - +34.4 ps, total 0
      - 219,117 cells, 12 macros (fakeram7_256x256), 58,619.5 um2
    * - ``cza_ct_top``
-     - +42.9 ps, total 0
-     - 2,052,206 cells, 96 macros, 524,192 um2, of a build before the three-step relocation
-       and the event FIFO's macros
+     - misses 575 MHz by 397.3 ps, total -8,601,448.9 ps
+     - 2,156,545 cells, 102 macros (96 fakeram7_256x256, 6 fakeregfile_128x64),
+       528,868.8 um2
    * - ``cza_ct_event_fifo``
      - +984.1 ps
      - 5,497 cells, 6 macros (fakeregfile_128x64)
@@ -1076,8 +1076,13 @@ corner at 575 MHz before placement.
      - misses 575 MHz by 15.7 ps
      - alone, on a port-to-port path (below)
 
-``cza_ct_top`` was not synthesized again after the three-step relocation, which adds about
-31,000 cells per bank, and the event FIFO's move onto macros, which removes about 160,000.
+``cza_ct_top`` misses 575 MHz before placement. The five worst paths, the only ones
+reported, start at bit 93 of the timeout registers, whose inverter (``INVx1``) in the
+control registers drives 183 loads in the eight banks with 98.3 fF, so it takes 647.5 ps and
+leaves a 1,389 ps slew. They end in bank 7's event queue, through the relocation's expiry
+test. Inside one bank the same logic starts at a port with the 350 ps input delay and an
+ideal driver, so the bank run meets. The fanout is not repaired in the RTL, and the other
+failing endpoints behind the total were not listed.
 
 The bank's worst path runs from the tick input through the relocation's expiry test into
 the event queue. Five paths of the bank are reported by name in
@@ -1142,7 +1147,8 @@ one module (``cza_ct_packet_queue``, 14,519 cells and 768 port bits at the shipp
 dispatcher and the event path are built with two banks (``cza_ct_cfg`` in
 ``syn/config.mk``).
 
-All 15 units and pieces below met timing at both corners.
+All 15 units and pieces below were laid out with the current constraints and met timing at
+both corners.
 
 .. list-table::
    :header-rows: 1
@@ -1156,93 +1162,93 @@ All 15 units and pieces below met timing at both corners.
      - result
    * - ``cza_ct_aging``
      - shipped
-     - 1,065
-     - +962.8 / +1,195.5
-     - +24.3 / +31.9
+     - 1,066
+     - +962.6 / +1,195.4
+     - +20.9 / +13.9
      - met
    * - ``cza_ct_cmd_parser``
      - shipped
      - 1,958
      - +816.1 / +953.5
-     - +90.4 / +36.0
+     - +60.4 / +30.9
      - met
    * - ``cza_ct_counters``
      - shipped
-     - 3,037
-     - +1,096.4 / +1,302.4
-     - +24.5 / +25.8
+     - 3,097
+     - +1,097.0 / +1,302.4
+     - +20.3 / +13.4
      - met
    * - ``cza_ct_cmd_flush``
      - shipped
      - 2,822
      - +311.3 / +907.1
-     - +77.5 / +38.9
+     - +47.5 / +25.0
      - met
    * - ``cza_ct_bank_stages``
      - piece of the bank, shipped
-     - 11,136
-     - +438.5 / +675.7
-     - +36.5 / +28.3
+     - 11,582
+     - +463.2 / +700.9
+     - +18.8 / +6.6
      - met
    * - ``cza_ct_bank_retire``
      - piece of the bank, shipped
-     - 3,976
-     - +488.2 / +970.3
-     - +23.6 / +29.3
+     - 3,979
+     - +491.6 / +972.4
+     - +19.8 / +12.4
      - met
    * - ``cza_ct_room_flags``
      - piece of the bank, shipped
      - 3,840
      - +939.0 / +1,167.4
-     - +98.3 / +34.4
+     - +81.6 / +34.4
      - met
    * - ``cza_ct_relocate_steps``
      - piece of the relocation, shipped
-     - 4,853
-     - +321.6 / +676.4
-     - +59.9 / +31.4
+     - 4,896
+     - +334.4 / +690.3
+     - +32.3 / +14.4
      - met
    * - ``cza_ct_bank_issue``
      - piece of the bank, shipped
      - 5,594
      - +10.9 / +552.9
-     - +88.2 / +54.2
+     - +58.2 / +24.2
      - met
    * - ``cza_ct_intake``
      - shipped
      - 4,228
      - +750.6 / +912.1
-     - +52.8 / +35.6
+     - +22.8 / +14.9
      - met
    * - ``cza_ct_axil``
      - shipped
      - 565
      - +1,077.4 / +1,244.5
-     - +43.1 / +32.8
+     - +13.1 / +12.0
      - met
    * - ``cza_ct_cmd_decode``
      - piece of the command processor, shipped, no flip-flops
-     - 327
-     - +574.0 / +820.6
-     - +20.0 / +20.0
+     - 873
+     - +556.4 / +807.0
+     - +18.5 / +9.6
      - met
    * - ``cza_ct_tcp``
      - TCP table of the update stage, no flip-flops
      - 164
      - +604.8 / +842.8
-     - +92.9 / +53.3
+     - +72.9 / +33.3
      - met
    * - ``cza_ct_maint_slot``
      - one bank's maintenance slot of the dispatcher
      - 50
      - +950.6 / +998.6
-     - +83.0 / +52.3
+     - +53.0 / +23.0
      - met
    * - ``cza_ct_sum_tree``
      - the counters' instance, 8 one-bit values
      - 66
      - +1,230.8 / +1,312.7
-     - +67.4 / +34.4
+     - +37.4 / +21.6
      - met
 
 Every met run ended with every net routed and no router DRC violation.

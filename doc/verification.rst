@@ -587,15 +587,15 @@ way, for example the flow table's ``cza_ct_top`` or ``cza_ct_bank``, whose names
    * - worst path
      - from the Bloom counters' index register to the address pins of the counter RAMs
    * - cells
-     - 1,413,034
+     - 1,409,057
    * - macros
      - 196 (162 fakeram7_256x256, 34 fakeregfile_128x64)
    * - area
-     - 656,293 um2
+     - 655,502.7 um2
 
-The largest units, with their submodules, are the bank dispatcher (365,156 cells), whose 128
-queue entries each carry the 310-bit key, the overflow CAM with 64 entries in flops
-(213,049), and each of the 16 entry-compare banks (about 25,000).
+The largest units are the bank dispatcher, whose 128 queue entries each carry the 310-bit
+key, the overflow CAM with 64 entries in flops (213,030 cells), and each of the 16
+entry-compare banks (23,766 cells).
 
 Unit layouts
 ------------
@@ -606,8 +606,18 @@ corners (``CORNERS = WC BC``), from ``syn/config.mk`` and ``syn/constraints.sdc`
 smaller through ``syn/config.mk``. The port delays are measured from the clock at one of the
 unit's own flip-flops, so after clock tree synthesis they carry the real insertion delay at
 each corner, as the registers that drive and capture the ports do in the full design. The
-macros and the flip-flops share one clock tree. The command front end's figures come from a
-run with an earlier SDC, which timed the ports from the ideal clock.
+macros and the flip-flops share one clock tree.
+
+The minimum port delays are one hold budget that every unit shares, so that they compose
+where one unit drives another. Each output is checked to hold for 20 ps after the clock at
+its unit's reference flip-flop, and each input may change 10 ps after it, which is the same
+20 ps less 10 ps of clock skew between the reference flip-flops of two units. The hold times
+of the capturing flip-flops are checked in the capturing unit's own run. A unit without
+flip-flops (``cza_cmd_decode``) takes the driving unit's clock, so its inputs get the whole
+20 ps and the skew is charged once. The hold repair is repeated when it reaches the
+resizer's cap of one buffer per instance, and units whose inputs reach RAM macro pins
+through little logic are repaired to 25 ps before routing instead of 10. ``make pnr`` fails
+when a run misses any of its criteria, and ``make synth`` fails on negative slack.
 
 The dispatcher (52,507 cells even at 2 tuples and 2 banks), the command processor (35,165
 cells and 2 macros at 4/2/4, with about 4,000 port bits) and the update engine (64,167 cells
@@ -619,7 +629,9 @@ the pieces (the dispatcher's input buffer and probe-count trees, about 29,000 ce
 subtraction, and the glue of the command processor, the table update and the update engine)
 has no layout of its own.
 
-Every one of the 17 rows below met timing.
+Every row below but the bank channel's was laid out with the current constraints and met
+timing. The bank channel's figures are of the earlier constraints, which assumed every input
+stable for 40 ps after the clock instead of 10, and it has not been laid out again.
 
 .. list-table::
    :header-rows: 1
@@ -633,99 +645,99 @@ Every one of the 17 rows below met timing.
      - result
    * - ``cza_default_table``
      - shipped
-     - 391 and 2 macros
-     - +778.5 / +996.7
-     - +46.6 / +53.4
-     - met
+     - 1,413 and 2 macros
+     - +830.5 / +1,005.4
+     - +55.2 / +21.6
+     - met (second attempt)
    * - ``cza_mask_hash``
      - 2 tuples
-     - 12,500
-     - +1,058.6 / +1,214.4
-     - +35.3 / +23.5
+     - 11,970
+     - +999.9 / +1,204.4
+     - +8.2 / +8.5
      - met
    * - ``cza_bloom_filter``
      - 4 tuples
-     - 4,381 and 4 macros
-     - +935.6 / +1,176.4
-     - +17.8 / +5.7
+     - 5,712 and 4 macros
+     - +938.8 / +1,177.6
+     - +29.1 / +16.1
      - met
    * - ``cza_overflow_cam``
      - 4 entries
-     - 16,099
-     - +338.0 / +669.3
-     - +52.2 / +26.4
+     - 14,749
+     - +314.2 / +651.6
+     - +30.0 / +17.4
      - met
    * - ``cza_reorder_resolve``
      - 32 tuples, 4 banks
-     - 21,508
-     - +559.2 / +898.8
-     - +59.1 / +24.7
+     - 20,980
+     - +555.6 / +901.8
+     - +22.3 / +11.9
      - met
    * - ``cza_entry_compare``
      - 256 rows, 4 slot macros
-     - 19,261 and 4 macros
-     - +423.0 / +908.5
-     - +51.7 / +16.9
+     - 19,591 and 4 macros
+     - +427.4 / +915.3
+     - +55.0 / +23.3
      - met
    * - ``cza_cmd_frontend``
      - shipped
-     - 22,755
-     - +276.7 / +1,042.3
-     - +55.7 / +36.1
+     - 22,369
+     - +286.8 / +1,016.1
+     - +43.7 / +23.5
      - met
    * - ``cza_bloom_counters``
      - 4 tuples, clock tree clusters of at most 20 um
-     - 7,364 and 4 macros
-     - +474.7 / +997.1
-     - +49.9 / +10.7
+     - 7,382 and 4 macros
+     - +486.1 / +985.5
+     - +27.4 / +2.4
      - met
    * - ``cza_dispatch_channel``
      - one bank channel of the dispatcher, shipped
-     - 22,757
-     - +277.4 / +692.1
-     - +57.5 / +37.8
+     - 22,779
+     - +273.5 / +690.6
+     - +31.7 / +14.1
      - met
    * - ``cza_cmd_decode``
      - piece of the command processor, shipped, no flip-flops
-     - 195
-     - +582.3 / +833.7
-     - +20.0 / +20.0
+     - 901
+     - +583.4 / +834.4
+     - +19.1 / +9.9
      - met
    * - ``cza_relocation``
      - piece of the table update, shipped
      - 5,512
      - +584.4 / +1,028.1
-     - +73.7 / +33.3
+     - +43.7 / +23.5
      - met
    * - ``cza_bank_channel``
      - piece of the table update, shipped, 4 percent core on a 198 um die
      - 21,863
      - +263.3 / +927.3
      - +81.5 / +22.3
-     - met (second attempt)
+     - met under the earlier constraints, not laid out again
    * - ``cza_generation``
      - piece of the command processor, shipped
      - 513
      - +593.3 / +832.4
-     - +75.2 / +35.6
+     - +45.2 / +24.1
      - met
    * - ``cza_touched_list``
      - piece of the command processor, shipped
-     - 837 and 2 macros
-     - +921.3 / +1,091.5
-     - +41.2 / +11.8
-     - met
+     - 919 and 2 macros
+     - +922.2 / +1,096.7
+     - +47.8 / +8.2
+     - met (second attempt)
    * - ``cza_cleanup``
      - piece of the command processor, shipped
-     - 9,448
-     - +551.5 / +817.9
-     - +29.6 / +27.2
+     - 9,470
+     - +551.8 / +818.2
+     - +26.0 / +16.0
      - met
    * - ``cza_cam_lookup``
      - piece of the command processor, shipped
-     - 6,227
-     - +774.5 / +1,111.1
-     - +21.4 / +26.6
+     - 6,916
+     - +777.6 / +1,113.8
+     - +5.2 / +8.6
      - met
    * - ``cza_init_walk``
      - piece of the update engine, shipped
@@ -749,8 +761,15 @@ slack at WC, and on that tree the macros' clock pins were 520 to 725 ps late at 
 306 to 668 ps for the flip-flops, because each macro's clock pin hung on a long leaf wire.
 
 The table update's bank channel (14,711 cells after synthesis, 7,590 port bits) met timing
-with a core of 4 percent on a 198 um die, but its detailed routing peaked at about 22 GB of
-the machine's 23 GB, so a pin-heavy unit of this size is at the limit of this machine.
+under the earlier constraints with a core of 4 percent on a 198 um die, in 1 hour 50 minutes
+on eight cores, and its detailed routing peaked at about 22 GB of the machine's 23 GB. A
+layout of it needs the machine to itself.
+
+The touched list's first run ended at -3.4 ps hold at BC, on paths from its record input to
+the write data of its macros, after a hold repair to 10 ps, and its second run, repaired to
+25 ps, met. The default table's first run stopped in clock tree synthesis at the resizer's
+buffer cap, with -62.1 ps hold at the macros' write enables, and its second run, with the
+repeated repair, met.
 
 Netlist checks
 --------------

@@ -78,10 +78,10 @@ Each of these runs in the top-level tests of `make test` at the shipped build un
 | probe generation, exactly once in order, 64-cycle latency (proof size) | proved | bounded proofs, depths 24, 30 and 75 (latency checked from step 64) | `make formal` |
 | Bloom no-negative property | proved | counters and filter proved by k-induction (k=3) against the live-entry contract, at the proof and shipped builds; the update engine's side bounded at depth 15, not decided | `make formal` (`bloom_datapath`, `bloom_datapath_shipped`, `bloom`) |
 | Murphi models of the update protocol | no error | no error, 3.1 million and 71,000 states (not rerun) | `make model` |
-| full design, ASAP7, 575 MHz, slow corner, before placement | no negative slack | worst slack +60.1 ps, total 0; 1,413,034 cells, 196 macros (162 fakeram7_256x256, 34 fakeregfile_128x64), 656,293 um2 | `make synth` |
+| full design, ASAP7, 575 MHz, slow corner, before placement | no negative slack | worst slack +60.1 ps, total 0; 1,409,057 cells, 196 macros (162 fakeram7_256x256, 34 fakeregfile_128x64), 655,503 um2 | `make synth` |
 | gate-level `line_rate` (+RULES=64) on the synthesized 4/2/4 netlist | pass | pass, 1.000 keys/clock, 17 cycles | `make gate-sim` |
 | synthesized 4/2/4 netlist from X through reset | every control output known | known in all 1,000 cycles after reset | `make gate-reset` |
-| unit layouts at 575 MHz, WC and BC | routed, no DRC violation, no negative setup or hold slack | 17 units and pieces met, the entry compare at 256 rows and the Bloom counters at 4 tuples | `make pnr` |
+| unit layouts at 575 MHz, WC and BC | routed, no DRC violation, no negative setup or hold slack | 16 of 17 units and pieces met with the current constraints, the entry compare at 256 rows and the Bloom counters at 4 tuples; the bank channel met only under the earlier constraints and was not laid out again | `make pnr DESIGN_NAME=<unit>` |
 
 The engine is laid out unit by unit, and the larger units at reduced builds or in pieces,
 from `syn/config.mk` and `syn/constraints.sdc`. The units, their builds and their figures
@@ -97,7 +97,9 @@ proofs* and *Bloom prefilter proof*.
 - At 8/4/16 an add that ends in the CAM or in FULL takes about 440 cycles against about 47 for a plain add (`soak`), because its relocation search fails first. The specification sets no bound on command latency.
 - The Bloom no-negative property is proved only for the Bloom counters and filter, and the update engine's side is checked bounded at depth 15 (`bloom`), because its harness cannot close by induction as written.
 - The logic that joins the pieces of the dispatcher, the command processor, the table update and the update engine has no layout of its own, because those units are laid out in pieces under 40,000 cells.
-- The table update's bank channel met timing, but its detailed routing peaked at about 22 GB of the machine's 23 GB, so a pin-heavy unit of this size is at the limit of this machine.
+- The table update's bank channel has not been laid out with the current constraints, because its layout needs the machine alone for about two hours (detailed routing peaked at about 22 GB of 23 GB). Its figures are of the earlier constraints, under which every input was assumed stable for 40 ps after the clock instead of 10.
+- The unit layouts of both blocks compose their hold checks only if the joined design's clock tree keeps the skew between the reference flip-flops of two connected units within 10 ps. No layout of a joined design checks this, and the units' own trees spread the clock arrival at their flip-flops by up to 20 ps at BC, and by 57 ps in the Bloom counters.
+- The release of each unit's `rst_ni` is not timed in the unit layouts of both blocks, because the constraints treat it as the block's asynchronous reset. In the joined design it comes from the reset synchroniser's flip-flop, so recovery and removal at the units' reset pins are checked by no run.
 - The gate-level `line_rate` runs on a 4/2/4 netlist only, because Verilator did not finish building the 8/4/16 netlist (379,382 cells) within an hour.
 
 ## Connection-tracking flow table
@@ -171,8 +173,8 @@ unless noted.
 | elaboration | no latch, loop, undriven or multiply driven net | none | `make elab` |
 | Murphi model of the bank pipeline, seven geometries with the three-step relocation | no error | no error, largest 1,014,313 states | `make model` |
 | `cza_ct_bank`, ASAP7, 575 MHz, slow corner, before placement | no negative slack | worst slack +34.4 ps, total 0; 219,117 cells, 12 macros (fakeram7_256x256), 58,619.5 um2 | `make synth DESIGN_NAME=cza_ct_bank` |
-| `cza_ct_top`, same | no negative slack | worst slack +42.9 ps, total 0; 2,052,206 cells, 96 macros, 524,192 um2, of a build before the three-step relocation and the event FIFO's macros | `make synth DESIGN_NAME=cza_ct_top` |
-| unit layouts at 575 MHz, WC and BC | routed, no DRC violation, no negative setup or hold slack | 15 units and pieces met, most units not laid out | `make pnr DESIGN_NAME=<unit>` |
+| `cza_ct_top`, same | no negative slack | worst slack -397.3 ps, total -8,601,449 ps; 2,156,545 cells, 102 macros, 528,869 um2 | `make synth DESIGN_NAME=cza_ct_top` |
+| unit layouts at 575 MHz, WC and BC | routed, no DRC violation, no negative setup or hold slack | 15 units and pieces met with the current constraints, most units not laid out | `make pnr DESIGN_NAME=<unit>` |
 | netlist of 2 banks, 64 rows, an event FIFO of 16, `established` against the model | pass | not passed on the current design (pass, 0.998 results/clock, 25 cycles, on the netlist of an earlier commit) | `make ct-gate-sim` |
 | the same build's netlist from X through reset, in Icarus | every control output known and quiet until the walk ends | not passed on the current design (passed on an earlier netlist of 640,052 cells, known and quiet in all 1,000 cycles, payloads known whenever valid, ready 68 cycles after reset) | `make ct-gate-reset` |
 
@@ -189,7 +191,7 @@ of the netlist checks are in the flow table's verification document, *Sign-off*.
 - The specification's result latency bound (755 cycles at the proof size, 2,055 while a command runs) is not proved, because the proved lemmas with two argued steps and an argued bank harness give only 4,592 cycles. `latency_bound_a` checks it in every simulation.
 - The miter proofs of M05 and M18 fold the logic that both designs share, so each register without reset takes one power-up value on both sides and the proofs depend on signal names (M05 also assumes `far_load_o` and runs at bank index 0 only).
 - Neither netlist check has passed on the current design, because the Verilator build of the traffic test on its 624,895-cell netlist was stopped at 15.5 GB and needs the machine to itself or a smaller netlist.
-- `cza_ct_top` was not synthesized again after the three-step relocation (about 31,000 more cells per bank) and the event FIFO's move onto macros (about 160,000 fewer cells), so its figures are of the earlier build.
+- `cza_ct_top` misses 575 MHz by 397.3 ps before placement (`make synth DESIGN_NAME=cza_ct_top`), because on its worst paths a bit of the timeout registers reaches the eight banks through one unbuffered inverter with 183 loads, which alone takes 647.5 ps. The fanout is not repaired in the RTL.
 - An insert command that relocates exceeds the maintenance slot's limit of two RAM cycles, because it runs its whole relocation, up to seven more RAM cycles, inside its slot.
 - A single flow whose key is hit by a command in every maintenance slot runs at 0.895 results per clock in the bank unit bench, below 31/32, because each command breaks the flow's same-key chain (0.992 results/clock with a command every 256 cycles).
 - At the proof size (an event FIFO of 4 entries) the event port carries at most 0.8 events per cycle, because the admission limit counts the five-stage event path. From 5 entries on it carries one per cycle.
