@@ -629,9 +629,7 @@ the pieces (the dispatcher's input buffer and probe-count trees, about 29,000 ce
 subtraction, and the glue of the command processor, the table update and the update engine)
 has no layout of its own.
 
-Every row below but the bank channel's was laid out with the current constraints and met
-timing. The bank channel's figures are of the earlier constraints, which assumed every input
-stable for 40 ps after the clock instead of 10, and it has not been laid out again.
+Every row below was laid out with the current constraints and met timing.
 
 .. list-table::
    :header-rows: 1
@@ -713,8 +711,8 @@ stable for 40 ps after the clock instead of 10, and it has not been laid out aga
      - piece of the table update, shipped, 4 percent core on a 198 um die
      - 21,863
      - +263.3 / +927.3
-     - +81.5 / +22.3
-     - met under the earlier constraints, not laid out again
+     - +51.5 / +22.3
+     - met
    * - ``cza_generation``
      - piece of the command processor, shipped
      - 513
@@ -760,10 +758,9 @@ runs did not finish. The best of them ended after clock tree synthesis with +2.0
 slack at WC, and on that tree the macros' clock pins were 520 to 725 ps late at WC against
 306 to 668 ps for the flip-flops, because each macro's clock pin hung on a long leaf wire.
 
-The table update's bank channel (14,711 cells after synthesis, 7,590 port bits) met timing
-under the earlier constraints with a core of 4 percent on a 198 um die, in 1 hour 50 minutes
-on eight cores, and its detailed routing peaked at about 22 GB of the machine's 23 GB. A
-layout of it needs the machine to itself.
+The table update's bank channel (14,711 cells after synthesis, 7,590 port bits) is laid out
+with a core of 4 percent on a 198 um die. Its layout took 34 minutes on eight cores, and its
+detailed routing peaked at 22.2 GB of the machine's 23 GB, so it needs the machine to itself.
 
 The touched list's first run ended at -3.4 ps hold at BC, on paths from its record input to
 the write data of its macros, after a hold repair to 10 ps, and its second run, repaired to

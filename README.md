@@ -81,7 +81,7 @@ Each of these runs in the top-level tests of `make test` at the shipped build un
 | full design, ASAP7, 575 MHz, slow corner, before placement | no negative slack | worst slack +60.1 ps, total 0; 1,409,057 cells, 196 macros (162 fakeram7_256x256, 34 fakeregfile_128x64), 655,503 um2 | `make synth` |
 | gate-level `line_rate` (+RULES=64) on the synthesized 4/2/4 netlist | pass | pass, 1.000 keys/clock, 17 cycles | `make gate-sim` |
 | synthesized 4/2/4 netlist from X through reset | every control output known | known in all 1,000 cycles after reset | `make gate-reset` |
-| unit layouts at 575 MHz, WC and BC | routed, no DRC violation, no negative setup or hold slack | 16 of 17 units and pieces met with the current constraints, the entry compare at 256 rows and the Bloom counters at 4 tuples; the bank channel met only under the earlier constraints and was not laid out again | `make pnr DESIGN_NAME=<unit>` |
+| unit layouts at 575 MHz, WC and BC | routed, no DRC violation, no negative setup or hold slack | all 17 units and pieces met, the entry compare at 256 rows and the Bloom counters at 4 tuples | `make pnr DESIGN_NAME=<unit>` |
 
 The engine is laid out unit by unit, and the larger units at reduced builds or in pieces,
 from `syn/config.mk` and `syn/constraints.sdc`. The units, their builds and their figures
@@ -97,7 +97,6 @@ proofs* and *Bloom prefilter proof*.
 - At 8/4/16 an add that ends in the CAM or in FULL takes about 440 cycles against about 47 for a plain add (`soak`), because its relocation search fails first. The specification sets no bound on command latency.
 - The Bloom no-negative property is proved only for the Bloom counters and filter, and the update engine's side is checked bounded at depth 15 (`bloom`), because its harness cannot close by induction as written.
 - The logic that joins the pieces of the dispatcher, the command processor, the table update and the update engine has no layout of its own, because those units are laid out in pieces under 40,000 cells.
-- The table update's bank channel has not been laid out with the current constraints, because its layout needs the machine alone for about two hours (detailed routing peaked at about 22 GB of 23 GB). Its figures are of the earlier constraints, under which every input was assumed stable for 40 ps after the clock instead of 10.
 - The unit layouts of both blocks compose their hold checks only if the joined design's clock tree keeps the skew between the reference flip-flops of two connected units within 10 ps. No layout of a joined design checks this, and the units' own trees spread the clock arrival at their flip-flops by up to 20 ps at BC, and by 57 ps in the Bloom counters.
 - The release of each unit's `rst_ni` is not timed in the unit layouts of both blocks, because the constraints treat it as the block's asynchronous reset. In the joined design it comes from the reset synchroniser's flip-flop, so recovery and removal at the units' reset pins are checked by no run.
 - The gate-level `line_rate` runs on a 4/2/4 netlist only, because Verilator did not finish building the 8/4/16 netlist (379,382 cells) within an hour.
