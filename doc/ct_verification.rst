@@ -956,16 +956,17 @@ values. Reset is held for four cycles, the outputs are sampled before every risi
 1,000 cycles after the release, and ``STATE`` is read back to back from the release until
 bit 0 reads zero. The check fails when:
 
-* an output bit is unknown after the release, or a ready or valid is unknown or high in
-  reset,
+* a ready or valid is unknown in any sample or high in reset, a bit of ``axil_rsp_o`` is
+  unknown after the release, or a bit of ``result_o`` or ``event_o`` is unknown while its
+  valid is high,
 * ``result_valid_o``, ``event_valid_o`` or ``b_valid`` is ever high, or ``r_valid`` is high
   before the address of a read was taken,
 * ``req_ready_o`` was already high when a read was accepted that still shows the walk
   running, or
 * ``STATE[0]`` has not cleared or ``req_ready_o`` has not risen by the end.
 
-Results
--------
+Results on an earlier netlist
+-----------------------------
 
 The figures below were measured with ``make ct-gate-synth``, ``make ct-gate-sim`` and
 ``make ct-gate-reset`` on a machine shared with other jobs.
@@ -991,9 +992,9 @@ readies and valids              known in every sample and low in reset, and no v
 ``result_o``, ``event_o``       every bit unknown in every sample after the release
 ==============================  ==============================================================
 
-``ct-gate-sim`` passes and ``ct-gate-reset`` fails. The result and event payloads stay
-unknown while their valids are low, and the check accepts no unknown bit on any output after
-the release.
+On this netlist ``ct-gate-sim`` passed and ``ct-gate-reset`` failed, because the check then
+accepted no unknown bit on any output after the release, and the result and event payloads
+stay unknown while their valids are low.
 
 Limits of the testbench
 =======================
@@ -1131,8 +1132,10 @@ Unit layouts
 ------------
 
 The units are laid out with the lookup engine's flow, ``syn/config.mk`` and
-``syn/constraints.sdc`` (``make pnr DESIGN_NAME=<unit>``). The bank engine (218,802 cells)
-is a wrapper of pieces, each a module that can be laid out alone: the read and compare stage
+``syn/constraints.sdc`` (``make pnr DESIGN_NAME=<unit>``), so they share the limits on clock
+skew and on the release of ``rst_ni`` given in *Verification*, *Unit layouts*. The bank
+engine (219,117 cells in ``make synth DESIGN_NAME=cza_ct_bank``) is a wrapper of pieces, each a
+module that can be laid out alone: the read and compare stage
 with the twelve way RAM macros (``cza_ct_bank_read``), the row forwarding of one way
 (``cza_ct_bank_forward``, one instance per way), the pipeline registers
 (``cza_ct_bank_stages``), the retirement (``cza_ct_bank_retire``), and the issue, has-room,
@@ -1257,25 +1260,22 @@ Most of the units have no layout yet: the bank's read stage with its way RAMs, i
 forwarding, update and event units, four of the relocation's five pieces, the keyed hash,
 the in-order resolve, the event path and event FIFO, the command processor, the response
 FIFO, the control registers, the matrix slice, the dispatcher's packet queue and the command
-FIFO. Each is below 40,000 cells at the build that ``syn/config.mk`` gives it, and they wait
-in the layout queue behind the lookup engine's runs. The dispatcher (43,648 cells with two
+FIFO. Each is below 40,000 cells at the build that ``syn/config.mk`` gives it. Until they are
+laid out, the block has no complete layout sign-off. The dispatcher (43,648 cells with two
 banks) and the command front end are wrappers of such pieces, and the logic that joins them
 has no layout of its own. The command processor's key hash is placed in the top, which
 leaves the processor 7,567 port bits on 15,252 cells (``make synth
 DESIGN_NAME=cza_ct_cmd_proc``). Its core is set to 4 percent like the lookup engine's bank
-channel, whose routing of 7,590 port bits at that size peaked at about 22 GB.
+channel (*Verification*, *Unit layouts*).
 
 Netlist checks on the current design
 ------------------------------------
 
 Neither netlist check has passed on the current design. ``make ct-gate-synth`` gives
-624,895 cells, and the Verilator build of the traffic test was stopped in its front end
-after 12 minutes at 15.5 GB and rising, with a layout run beside it. The build needs the
-machine to itself or a smaller netlist. The best figures come from earlier netlists of the
-same build. ``make ct-gate-sim`` passed on the netlist of a commit before the three-step
-relocation, the bank's split and the event FIFO's macros, at 0.998 results per clock and at
-most 25 cycles. ``make ct-gate-reset`` passed on a netlist of 640,052 cells with the
-three-step relocation, before the bank's retirement change and the split of the relocation
-and the registers into pieces. Every control output was known and quiet in all 1,000
-cycles, the payloads were known whenever valid, and the request port was ready 68 cycles
-after reset.
+624,895 cells, and ``make ct-gate-reset`` has not been run on it. The Verilator build of
+``make ct-gate-sim`` was stopped in its front end after 12 minutes at 15.5 GB and rising,
+with a layout run beside it. The build needs the machine to itself or a smaller netlist. The
+last passing runs were on earlier netlists of the same build. ``make ct-gate-sim`` passed at
+0.998 results per clock and at most 25 cycles, and ``make ct-gate-reset`` passed on a
+netlist of 640,052 cells. Every control output was known and quiet in all 1,000 cycles, the
+payloads were known whenever valid, and the request port was ready 68 cycles after reset.

@@ -522,8 +522,9 @@ seconds.
    * - ``make test``
      - 1,447
      - 2,889
-     - lookup 86 passed and 1 known failure, flow table 74 passed (56 top-level lines and
-       18 bank unit-bench lines); builds 853 and 873 CPU s, simulation 497 and 644
+     - lookup 86 passed and 1 known failure (``worst_latency`` at 8/4/16), flow table 74
+       passed (56 top-level lines and 18 bank unit-bench lines); builds 853 and 873 CPU s,
+       simulation 497 and 644
    * - ``make coverage``
      - 3
      - 3
@@ -595,7 +596,7 @@ way, for example the flow table's ``cza_ct_top`` or ``cza_ct_bank``, whose names
 
 The largest units are the bank dispatcher, whose 128 queue entries each carry the 310-bit
 key, the overflow CAM with 64 entries in flops (213,030 cells), and each of the 16
-entry-compare banks (23,766 cells).
+entry-compare banks (23,766 cells in ``make synth``).
 
 Unit layouts
 ------------
@@ -614,10 +615,20 @@ its unit's reference flip-flop, and each input may change 10 ps after it, which 
 20 ps less 10 ps of clock skew between the reference flip-flops of two units. The hold times
 of the capturing flip-flops are checked in the capturing unit's own run. A unit without
 flip-flops (``cza_cmd_decode``) takes the driving unit's clock, so its inputs get the whole
-20 ps and the skew is charged once. The hold repair is repeated when it reaches the
-resizer's cap of one buffer per instance, and units whose inputs reach RAM macro pins
-through little logic are repaired to 25 ps before routing instead of 10. ``make pnr`` fails
-when a run misses any of its criteria, and ``make synth`` fails on negative slack.
+20 ps and the skew is charged once. The touched list, Bloom filter, default table and entry
+compare are repaired to 25 ps hold before routing instead of 10, because at 10 ps the
+touched list ended at -3.4 ps hold at BC on paths to its macros' write data. The repair is
+repeated when the resizer reaches its cap of one buffer per instance, because a single pass
+stopped the default table in clock tree synthesis at -62.1 ps hold. ``make pnr`` fails when a
+run misses any of its criteria, and ``make synth`` fails on negative slack.
+
+The hold budget composes only if the joined design's clock tree keeps the skew between the
+reference flip-flops of two connected units within 10 ps, and no layout of a joined design
+checks this. The units' own trees spread the clock arrival at their flip-flops by up to
+20 ps at BC, and by 57 ps in the Bloom counters (``make pnr DESIGN_NAME=<unit>``). The
+release of ``rst_ni`` is not timed, because the constraints treat it as the block's
+asynchronous reset. In the joined design it comes from the reset synchroniser's flip-flop,
+so recovery and removal at the units' reset pins are checked by no run.
 
 The dispatcher (52,507 cells even at 2 tuples and 2 banks), the command processor (35,165
 cells and 2 macros at 4/2/4, with about 4,000 port bits) and the update engine (64,167 cells
@@ -646,7 +657,7 @@ Every row below was laid out with the current constraints and met timing.
      - 1,413 and 2 macros
      - +830.5 / +1,005.4
      - +55.2 / +21.6
-     - met (second attempt)
+     - met
    * - ``cza_mask_hash``
      - 2 tuples
      - 11,970
@@ -724,7 +735,7 @@ Every row below was laid out with the current constraints and met timing.
      - 919 and 2 macros
      - +922.2 / +1,096.7
      - +47.8 / +8.2
-     - met (second attempt)
+     - met
    * - ``cza_cleanup``
      - piece of the command processor, shipped
      - 9,470
@@ -747,7 +758,8 @@ Every row below was laid out with the current constraints and met timing.
 Every met run ended with every net routed and no router DRC violation.
 
 The entry compare is laid out at 256 rows, with four slot macros, on a 217 um die. At the
-shipped 512 rows (23,788 cells and 8 macros on a 298 um die) detailed routing ran out of
+shipped 512 rows (23,788 cells and 8 macros on a 298 um die in ``make pnr
+DESIGN_NAME=cza_entry_compare``) detailed routing ran out of
 memory, at 24.4 GB with the machine to itself, after global routing had reached +229.9 ps
 setup slack at WC with no hold violation. At 256 rows detailed routing peaks at about 9 GB
 with four threads.
@@ -759,14 +771,9 @@ slack at WC, and on that tree the macros' clock pins were 520 to 725 ps late at 
 306 to 668 ps for the flip-flops, because each macro's clock pin hung on a long leaf wire.
 
 The table update's bank channel (14,711 cells after synthesis, 7,590 port bits) is laid out
-with a core of 4 percent on a 198 um die. Its layout took 34 minutes on eight cores, and its
-detailed routing peaked at 22.2 GB of the machine's 23 GB, so it needs the machine to itself.
-
-The touched list's first run ended at -3.4 ps hold at BC, on paths from its record input to
-the write data of its macros, after a hold repair to 10 ps, and its second run, repaired to
-25 ps, met. The default table's first run stopped in clock tree synthesis at the resizer's
-buffer cap, with -62.1 ps hold at the macros' write enables, and its second run, with the
-repeated repair, met.
+with a core of 4 percent on a 198 um die. Its layout took 34 minutes with ``NUM_CORES=8``, and
+its detailed routing peaked at 22.2 GB, close to the machine's memory, so it needs the machine
+to itself.
 
 Netlist checks
 --------------

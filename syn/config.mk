@@ -118,7 +118,7 @@ CFG_cza_cmd_processor = $(call cza_cfg,4,2,4)
 
 # the Bloom counters at 4 tuples, four counter macros, with clock tree clusters of at most 20 um
 # instead of 50, because at 8 tuples the macros' clock pins hung on long leaf wires and took
-# the clock up to 512 ps after the flip-flops
+# the clock long after the flip-flops
 ifeq ($(DESIGN_NAME),cza_bloom_counters)
 export CTS_ARGS += -sink_clustering_max_diameter 20
 endif

@@ -44,8 +44,9 @@ change.
 
 The design is listed in compile order in `rtl/cza_acl.f` (top `cza_acl_top`), its tests,
 models and proofs are in `dv/`, its layout settings in `syn/` and its register header in
-`sw/cza_acl_regs.h`. The behaviour is specified in `doc/spec.rst`, the ports and registers
-in `doc/interface.rst`, and the verification in `doc/verification.rst`.
+`sw/cza_acl_regs.h`. The behaviour is specified in *changzhou-acl specification*, the ports
+and registers in *changzhou-acl interface*, and the verification in *Verification*, all in
+`doc/`.
 
 ## Features
 
@@ -85,7 +86,7 @@ Each of these runs in the top-level tests of `make test` at the shipped build un
 
 The engine is laid out unit by unit, and the larger units at reduced builds or in pieces,
 from `syn/config.mk` and `syn/constraints.sdc`. The units, their builds and their figures
-are listed in the verification document, *Sign-off*, with the synthesis notes, the CI
+are listed in *Verification*, *Sign-off*, with the synthesis notes, the CI
 figures, the mutants and the coverage. The proofs are described there under *Formal
 proofs* and *Bloom prefilter proof*.
 
@@ -97,7 +98,7 @@ proofs* and *Bloom prefilter proof*.
 - At 8/4/16 an add that ends in the CAM or in FULL takes about 440 cycles against about 47 for a plain add (`soak`), because its relocation search fails first. The specification sets no bound on command latency.
 - The Bloom no-negative property is proved only for the Bloom counters and filter, and the update engine's side is checked bounded at depth 15 (`bloom`), because its harness cannot close by induction as written.
 - The logic that joins the pieces of the dispatcher, the command processor, the table update and the update engine has no layout of its own, because those units are laid out in pieces under 40,000 cells.
-- The unit layouts of both blocks compose their hold checks only if the joined design's clock tree keeps the skew between the reference flip-flops of two connected units within 10 ps. No layout of a joined design checks this, and the units' own trees spread the clock arrival at their flip-flops by up to 20 ps at BC, and by 57 ps in the Bloom counters.
+- The unit layouts of both blocks compose their hold checks only if the joined design's clock tree keeps the skew between the reference flip-flops of two connected units within 10 ps. No layout of a joined design checks this, and the units' own trees spread the clock arrival at their flip-flops by up to 20 ps at BC, and by 57 ps in the Bloom counters (`make pnr DESIGN_NAME=<unit>`).
 - The release of each unit's `rst_ni` is not timed in the unit layouts of both blocks, because the constraints treat it as the block's asynchronous reset. In the joined design it comes from the reset synchroniser's flip-flop, so recovery and removal at the units' reset pins are checked by no run.
 - The gate-level `line_rate` runs on a 4/2/4 netlist only, because Verilator did not finish building the 8/4/16 netlist (379,382 cells) within an hour.
 
@@ -108,8 +109,9 @@ connections in a table of 16,384 entries. One request per clock carries a packet
 addresses, ports and TCP flags, and the block finds its connection, moves its TCP state,
 creates it when the request asks for it, and ages idle connections out with a timeout per
 state. It has its own file list (`rtl/ct/cza_ct.f`), configuration struct (`cza_ct_cfg_t`),
-register header (`sw/cza_ct_regs.h`), tests in `dv/ct/` and documents (`doc/ct_spec.rst`,
-`doc/ct_interface.rst`, `doc/ct_verification.rst`). The block is not released yet, and the
+register header (`sw/cza_ct_regs.h`), tests in `dv/ct/` and documents in `doc/`
+(*Connection-tracking flow table specification*, *Connection-tracking flow table interface*
+and *Connection-tracking flow table verification*). The block is not released yet, and the
 `VERSION` register reads 0x00000001, because most of its units have no layout and its
 latency bound is proved only in parts.
 
@@ -165,7 +167,7 @@ unless noted.
 | worst-case result latency, result port ready | within the specification's bound (2,846 cycles at the shipped build, 7,229 while a command runs) | never exceeded in any test, 927 cycles while a command runs and 518 without one in `worst_latency` | `make test` (`worst_latency`, and the bound assertion in every run) |
 | tests | all pass | 56 top-level lines and 18 unit-bench lines pass | `make test` |
 | RTL line and branch coverage of `rtl/ct/` | at least 90% each | 100% of 1,570 lines and 625 branches | `make coverage` |
-| cover points of the verification document | every point hit | 93 of 93 | `make coverage` |
+| cover points of *Connection-tracking flow table verification*, *Cover points* | every point hit | 93 of 93 | `make coverage` |
 | proofs at 2 banks, 4 rows and an event FIFO of 4 | proved | five bounded checks at depths 9 to 26, three latency lemmas by k-induction (k=14, 3 and 2), the specification's bound not proved | `make formal` |
 | mutants | every row killed or proved equivalent, at most two waived | 26 killed, 4 proved equivalent, none waived | `make mutants` |
 | lint (Verilator -Wall, slang), shipped build and four ranges | clean | clean | `make lint` |
@@ -173,26 +175,27 @@ unless noted.
 | Murphi model of the bank pipeline, seven geometries with the three-step relocation | no error | no error, largest 1,014,313 states | `make model` |
 | `cza_ct_bank`, ASAP7, 575 MHz, slow corner, before placement | no negative slack | worst slack +34.4 ps, total 0; 219,117 cells, 12 macros (fakeram7_256x256), 58,619.5 um2 | `make synth DESIGN_NAME=cza_ct_bank` |
 | `cza_ct_top`, same | no negative slack | worst slack -397.3 ps, total -8,601,449 ps; 2,156,545 cells, 102 macros, 528,869 um2 | `make synth DESIGN_NAME=cza_ct_top` |
-| unit layouts at 575 MHz, WC and BC | routed, no DRC violation, no negative setup or hold slack | 15 units and pieces met with the current constraints, most units not laid out | `make pnr DESIGN_NAME=<unit>` |
+| unit layouts at 575 MHz, WC and BC | routed, no DRC violation, no negative setup or hold slack | 15 units and pieces met, most units not laid out | `make pnr DESIGN_NAME=<unit>` |
 | netlist of 2 banks, 64 rows, an event FIFO of 16, `established` against the model | pass | not passed on the current design (pass, 0.998 results/clock, 25 cycles, on the netlist of an earlier commit) | `make ct-gate-sim` |
-| the same build's netlist from X through reset, in Icarus | every control output known and quiet until the walk ends | not passed on the current design (passed on an earlier netlist of 640,052 cells, known and quiet in all 1,000 cycles, payloads known whenever valid, ready 68 cycles after reset) | `make ct-gate-reset` |
+| the same build's netlist from X through reset, in Icarus | every control output known and quiet until the walk ends | not run on the current design's netlist (passed on an earlier netlist of 640,052 cells, known and quiet in all 1,000 cycles, payloads known whenever valid, ready 68 cycles after reset) | `make ct-gate-reset` |
 
 The units, pieces and builds of the layout, the synthesis of the smaller units and the state
-of the netlist checks are in the flow table's verification document, *Sign-off*.
+of the netlist checks are in *Connection-tracking flow table verification*, *Sign-off*.
 
 ### Known issues
 
-- Most of the flow table's units have no layout yet, because they wait in the layout queue behind the lookup engine's runs (listed in the flow table's verification document, *Sign-off*).
+- Most of the flow table's units have not been laid out yet (listed in *Connection-tracking flow table verification*, *Unit layouts*), so the block has no complete layout sign-off.
+- The limits of the unit layouts on clock skew and on the release of `rst_ni`, given in the lookup engine's known issues, apply to the flow table's layouts too.
 - The bank's update unit synthesized alone misses 575 MHz by 15.7 ps before placement (`make synth DESIGN_NAME=cza_ct_bank_update`), because the unit run charges 350 ps at each port of a port-to-port path that the bank times from its registers.
 - The model explains a three-step relocation that removes its third-level entry equally by a two-step path, so only the cover points `relocation_flushes_third` and `relocation_expires_third` show the removal on the move.
 - Four cover points are hit only once or twice, each by a single command or packet whose outcome does not depend on timing (insert answering FULL, an invalid ACK with loose pickup off, and delete and set mark answering NOT_FOUND).
 - The bounded proofs stop at depths 9 to 26 and reach no relocation, because one more cycle doubles or triples a task's solver time. The same properties run as assertions in every simulation.
 - The specification's result latency bound (755 cycles at the proof size, 2,055 while a command runs) is not proved, because the proved lemmas with two argued steps and an argued bank harness give only 4,592 cycles. `latency_bound_a` checks it in every simulation.
 - The miter proofs of M05 and M18 fold the logic that both designs share, so each register without reset takes one power-up value on both sides and the proofs depend on signal names (M05 also assumes `far_load_o` and runs at bank index 0 only).
-- Neither netlist check has passed on the current design, because the Verilator build of the traffic test on its 624,895-cell netlist was stopped at 15.5 GB and needs the machine to itself or a smaller netlist.
+- Neither netlist check has passed on the current design's 624,895-cell netlist. `make ct-gate-reset` has not been run on it, and the Verilator build of the traffic test (`make ct-gate-sim`) was stopped at 15.5 GB and needs the machine to itself or a smaller netlist.
 - `cza_ct_top` misses 575 MHz by 397.3 ps before placement (`make synth DESIGN_NAME=cza_ct_top`), because on its worst paths a bit of the timeout registers reaches the eight banks through one unbuffered inverter with 183 loads, which alone takes 647.5 ps. The fanout is not repaired in the RTL.
 - An insert command that relocates exceeds the maintenance slot's limit of two RAM cycles, because it runs its whole relocation, up to seven more RAM cycles, inside its slot.
-- A single flow whose key is hit by a command in every maintenance slot runs at 0.895 results per clock in the bank unit bench, below 31/32, because each command breaks the flow's same-key chain (0.992 results/clock with a command every 256 cycles).
+- A single flow whose key is hit by a command in every maintenance slot runs at 0.895 results per clock in the bank unit bench (`throughput` at 64 rows), below 31/32, because each command breaks the flow's same-key chain (0.992 results/clock with a command every 256 cycles in `line_rate_aging` at 4 banks and 64 rows).
 - At the proof size (an event FIFO of 4 entries) the event port carries at most 0.8 events per cycle, because the admission limit counts the five-stage event path. From 5 entries on it carries one per cycle.
 - The assertion `no_drop_when_ready_a` and the `events` proof say that no event is dropped while the event port has been ready, which is stronger than the specification, because creation events can be dropped with the port ready when the banks together offer more than one event per cycle. No test or proof reaches that case, so a test that does would stop on the assertion.
 - The testbench orders a scan expiry against packets only within its due tick, because a scan row pair's window is its whole due tick.
@@ -206,8 +209,8 @@ of the netlist checks are in the flow table's verification document, *Sign-off*.
 CI (`bash .ci/run`) runs `make lint` with `make elab` beside it, then `make formal`,
 `make test`, `make coverage` and `make mutants`, each for both blocks, and a failure in any
 stage fails CI. `make model` (Debian package rumur), `make ct-churn`, `make synth`, `make pnr`
-and the netlist checks (`make gates`, `make ct-gates`) run outside CI. The verification
-documents describe what each target checks.
+and the netlist checks (`make gates`, `make ct-gates`) run outside CI. *Verification* and
+*Connection-tracking flow table verification* describe what each target checks.
 
 CI must use at most 10,000 CPU seconds and 100 minutes on two cores, and the two blocks aim
 at 7,500 CPU seconds and 75 minutes, to leave room for a third. The figures below are the
