@@ -1133,8 +1133,10 @@ Control registers
 ``CONTROL``, ``TICK_PERIOD``, ``TIMEOUT[0..15]`` and the matrix are flops loaded with their
 reset values by reset. ``TICK_PERIOD`` is compared with 256 x rows in the write cycle, and
 an accepted write sends a one-cycle pulse to the aging unit in the following cycle, which
-restarts the prescaler. The timeouts and the matrix go to their users as flops with no
-further stage.
+restarts the prescaler. The matrix goes to its users as flops with no further stage. The
+timeouts and the loose pickup bit (``CONTROL[1]``) pass one more register stage in each
+bank, which reset loads with the same reset values, so a write reaches the banks one cycle
+after the register changes. Each bank's copy drives only that bank's loads.
 
 The matrix is 313 words of 22 bits. A matrix read selects its word in the data cycle, so it
 returns a value written just before it as every other register does. ``STATE[3]`` is a

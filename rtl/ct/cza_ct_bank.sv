@@ -142,6 +142,22 @@ module cza_ct_bank #(
 
   logic [OCCUPANCY_W-1:0] occupancy;
 
+  cza_ct_timeouts_t timeouts_q;
+  logic loose_q;
+
+  // settings
+  // the timeouts and loose pickup are registered in every bank, so that the control register
+  // drives one flop per bank rather than the loads of every bank across the die
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timeouts_q <= TIMEOUTS_RESET;
+      loose_q <= 1'b0;
+    end else begin
+      timeouts_q <= timeouts_i;
+      loose_q <= loose_i;
+    end
+  end
+
   // issue
   cza_ct_bank_issue #(
     .CFG(CFG),
@@ -252,8 +268,8 @@ module cza_ct_bank #(
     .rows_i(source_rows),
     .location_i(source_location),
     .tick_i(tick_i),
-    .timeouts_i(timeouts_i),
-    .loose_i(loose_i),
+    .timeouts_i(timeouts_q),
+    .loose_i(loose_q),
     .retire_o(update_retire),
     .rows_o(update_rows),
     .write_o(update_write),
@@ -333,7 +349,7 @@ module cza_ct_bank #(
     .read_data_i(read_data),
     .room_i(room),
     .tick_i(tick_i),
-    .timeouts_i(timeouts_i),
+    .timeouts_i(timeouts_q),
     .flush_i(flush_i),
     .busy_o(relocate_busy),
     .ram_enable_o(relocate_enable),
