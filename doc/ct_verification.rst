@@ -180,6 +180,15 @@ test                     stimulus and checks
                          expiry event lost
 ``tick_changes``         ``TICK_PERIOD`` below its minimum refused, period and timeout changed
                          while entries age, at random points of three ticks after their passes
+``timeout_changes``      176 entries of eleven classes in every bank, whose timeouts are lowered
+                         (to 0 and below the entries' age) and raised (to 65,535 and back) between
+                         passes and, for two classes, early in a pass: each expiry event arrives in
+                         exactly the tick the values in force allow, entries examined before a
+                         write inside a pass may follow either value, and a lookup finds no entry
+                         whose expiry event has arrived
+``loose_changes``        ``CONTROL[1]`` written twelve times under 2,000 requests at one per clock:
+                         every first packet accepted after a write's response and before the next
+                         write gets the state of the new setting
 ``enable_disable``       ``CONTROL[0]`` cleared and set with requests queued and in flight
 ``invalid_tcp``          random flags on TCP connections with loose pickup off and on
 ``backpressure``         random request gaps, result and event ports ready 5 % to 60 % of cycles

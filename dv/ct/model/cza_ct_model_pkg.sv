@@ -198,6 +198,16 @@ package cza_ct_model_pkg;
     bit expire_events = 1'b1;
     int scan_pass_cycles;
 
+    // timeout writes while entries age: the value before each write, and the first tick whose
+    // pass may and the first whose pass must use the value after it
+    logic [15:0] timeout_before[16][$];
+    longint timeout_may[16][$];
+    longint timeout_must[16][$];
+
+    // a loose pickup write: a packet in flight during it may see either value
+    bit loose_before = 1'b0;
+    m_window_t loose_window = '{-1, -1};
+
     // tick time base, one segment per restart of the prescaler
     longint seg_cycle[$];
     longint seg_tick[$];
@@ -270,7 +280,14 @@ package cza_ct_model_pkg;
       end
       m_reset_matrix(matrix);
       foreach (timeout[i]) timeout[i] = m_timeout_reset(i);
+      foreach (timeout_before[i]) begin
+        timeout_before[i].delete();
+        timeout_may[i].delete();
+        timeout_must[i].delete();
+      end
       loose = 1'b0;
+      loose_before = 1'b0;
+      loose_window = '{-1, -1};
       create_events = 1'b1;
       expire_events = 1'b1;
       seg_cycle = '{cycle};
@@ -354,16 +371,77 @@ package cza_ct_model_pkg;
       row1 = int'(hash[21:13]) & (rows - 1);
     endfunction
 
+    // runtime changes of the registers
+
+    // a timeout write in the window: a pass that ends before it keeps the old value, one that
+    // starts after it takes the new one, and one that runs across it may take either
+    function void change_timeout(m_window_t window, int index, logic [15:0] value);
+      longint may;
+      may = tick_at(window.first - M_TICK_MARGIN);
+      if (window.first - M_TICK_MARGIN > pass_end(may)) may++;
+      timeout_before[index].push_back(timeout[index]);
+      timeout_may[index].push_back(may);
+      timeout_must[index].push_back(tick_at(window.last + M_TICK_MARGIN) + 1);
+      timeout[index] = value;
+    endfunction
+
+    function void change_loose(m_window_t window, bit value);
+      loose_before = loose;
+      loose_window = window;
+      loose = value;
+    endfunction
+
+    // loose pickup as the packet's bank used it
+    function bit op_loose();
+      if (loose_before == loose || op.first > loose_window.last || op.last < loose_window.first) return loose;
+      if (!(-5 inside {touched})) touched.push_back(-5);
+      return (choice.exists(-5) && choice[-5] == 1) ? loose_before : loose;
+    endfunction
+
     // expiry window of an entry
 
+    // first tick in which an entry last seen in tick seen may (latest clear) or must (latest
+    // set) be past its timeout. The ticks after seen are cut where a write may or must take
+    // effect, and each piece tests the lowest or highest value that can be in force in it.
+    function longint due_tick(longint seen, int index, bit latest);
+      longint edges[$];
+      longint due;
+      int changes;
+      changes = timeout_before[index].size();
+      edges = '{seen + 1};
+      for (int i = 0; i < changes; i++) begin
+        if (timeout_may[index][i] > seen + 1) edges.push_back(timeout_may[index][i]);
+        if (timeout_must[index][i] > seen + 1) edges.push_back(timeout_must[index][i]);
+      end
+      edges.sort();
+      foreach (edges[e]) begin
+        longint limit;
+        bit found;
+        found = 1'b0;
+        limit = 0;
+        for (int i = 0; i <= changes; i++) begin
+          longint value;
+          value = (i < changes) ? timeout_before[index][i] : timeout[index];
+          if ((i == 0 || edges[e] >= timeout_may[index][i - 1]) &&
+              (i == changes || edges[e] < timeout_must[index][i])) begin
+            if (!found || (latest ? value > limit : value < limit)) limit = value;
+            found = 1'b1;
+          end
+        end
+        due = (seen + limit + 1 > edges[e]) ? seen + limit + 1 : edges[e];
+        if (e == edges.size() - 1 || due < edges[e + 1]) break;
+      end
+      return due;
+    endfunction
+
     function longint due_lo(int index);
-      return slots[index].seen_lo + timeout[m_timeout_class(slots[index].entry.key.protocol,
-                                                           slots[index].entry.state)] + 1;
+      return due_tick(slots[index].seen_lo, m_timeout_class(slots[index].entry.key.protocol,
+                                                             slots[index].entry.state), 1'b0);
     endfunction
 
     function longint due_hi(int index);
-      return slots[index].seen_hi + timeout[m_timeout_class(slots[index].entry.key.protocol,
-                                                           slots[index].entry.state)] + 1;
+      return due_tick(slots[index].seen_hi, m_timeout_class(slots[index].entry.key.protocol,
+                                                             slots[index].entry.state), 1'b1);
     endfunction
 
     // the scan may have removed the entry before the operation issued
@@ -878,7 +956,7 @@ package cza_ct_model_pkg;
         flag_class = m_flag_class(op_req.flags);
         if (key.protocol != 8'd6) state = 10;
         else if (flag_class == M_SYN) state = 1;
-        else if (loose && flag_class inside {M_ACK, M_SYN_ACK, M_FIN}) state = 4;
+        else if (flag_class inside {M_ACK, M_SYN_ACK, M_FIN} && op_loose()) state = 4;
       end
       if (state == 0) begin
         count["misses"]++;

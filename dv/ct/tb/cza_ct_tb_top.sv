@@ -1060,6 +1060,8 @@ module cza_ct_tb_top #(
         "flush_create": test_flush_create();
         "second_level_expiry": test_second_level_expiry();
         "worst_latency": test_worst_latency();
+        "timeout_changes": test_timeout_changes();
+        "loose_changes": test_loose_changes();
         default: run_cover_test();
       endcase
     endtask

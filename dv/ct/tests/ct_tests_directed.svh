@@ -551,3 +551,399 @@ task test_relocation_flush();
   if (model.count["walk_flushed"] == 0) fail("no relocation met the running flush");
   check_counters();
 endtask
+
+// entries of several timeout classes whose timeouts are written while they age
+
+typedef struct {
+  cza_ct_req_t req;
+  cza_ct_key_t key;
+  int timeout_class;
+  longint seen;
+  int bank;
+  int row;
+} aged_entry_t;
+
+typedef struct {
+  longint tick;
+  bit in_pass;
+  int first_new_row;
+  int value;
+} timeout_write_t;
+
+aged_entry_t aged[$];
+int timeout_initial[16];
+timeout_write_t timeout_writes[16][$];
+
+function logic [7:0] class_protocol(int timeout_class);
+  if (timeout_class < 10) return 8'd6;
+  if (timeout_class < 12) return 8'd17;
+  if (timeout_class == 12) return 8'd1;
+  if (timeout_class == 13) return 8'd58;
+  return 8'd47;
+endfunction
+
+function int class_state(int timeout_class);
+  if (timeout_class < 10) return timeout_class;
+  return 10 + timeout_class % 2;
+endfunction
+
+// packets that open a connection and bring it into the state of its class
+function void class_packets(cza_ct_req_t req, int timeout_class, ref cza_ct_req_t batch[$]);
+  if (timeout_class >= 10) begin
+    batch.push_back(with_flags(req, 0, 0, 0, 0, 1));
+    if (timeout_class % 2) batch.push_back(with_flags(flip(req), 0, 0, 0, 0, 0));
+    return;
+  end
+  batch.push_back(with_flags(req, 1, 0, 0, 0, 1));
+  if (timeout_class == 9) batch.push_back(with_flags(req, 0, 0, 0, 1, 0));
+  if (timeout_class inside {3, 4, 5}) batch.push_back(with_flags(flip(req), 1, 1, 0, 0, 0));
+  if (timeout_class inside {4, 5}) batch.push_back(with_flags(req, 0, 1, 0, 0, 0));
+  if (timeout_class == 5) batch.push_back(with_flags(req, 0, 1, 1, 0, 0));
+endfunction
+
+// a new key of the class in the bank with both candidate rows in [low, high]
+function cza_ct_req_t aged_key(int timeout_class, int bank, int low, int high, ref int id);
+  while (1'b1) begin
+    cza_ct_req_t req;
+    int key_bank, row0, row1;
+    req = connection(id++, 1'b0, class_protocol(timeout_class));
+    model.locate(m_canonical(req), key_bank, row0, row1);
+    if (key_bank == bank && row0 >= low && row0 <= high && row1 >= low && row1 <= high) return req;
+  end
+  return '0;
+endfunction
+
+function int model_slot(cza_ct_key_t key);
+  foreach (model.slots[i]) if (model.slots[i].entry.valid && model.slots[i].entry.key == key) return i;
+  return -1;
+endfunction
+
+// slot, state and last-seen tick of an entry from the model
+function void place_aged(int position);
+  int index, timeout_class;
+  timeout_class = aged[position].timeout_class;
+  index = model_slot(aged[position].key);
+  if (index < 0 || int'(model.slots[index].entry.state) != class_state(timeout_class) ||
+      model.slots[index].seen_lo != model.slots[index].seen_hi) begin
+    fail($sformatf("entry of class %0d not in state %0d with one last-seen tick", timeout_class,
+                   class_state(timeout_class)));
+    return;
+  end
+  aged[position].seen = model.slots[index].seen_lo;
+  aged[position].bank = index / (8 * ROWS);
+  aged[position].row = model.row_of(index);
+endfunction
+
+task write_timeout(int index, int value, bit in_pass = 1'b0);
+  timeout_write_t write;
+  longint first;
+  forget();
+  first = cycle;
+  write.tick = model.tick_at(cycle);
+  write.in_pass = in_pass;
+  write.value = value;
+  reg_write(12'(REG_TIMEOUT + 4 * index), 32'(value));
+  model.change_timeout('{first, cycle}, index, 16'(value));
+  if (in_pass) begin
+    // a bank takes at most one row pair per cycle from the advance, so a row above the
+    // cycles since then was examined after the write; 16 rows cover the testbench's estimate
+    // of the advance, the bank pipeline and one register stage on the way to the banks
+    write.first_new_row = int'(cycle - model.tick_start(write.tick)) + 16;
+    if (first <= model.tick_start(write.tick) || write.first_new_row >= ROWS) begin
+      fail($sformatf("timeout write of class %0d not early in the pass of tick %0d", index, write.tick));
+    end
+  end else if (first <= model.pass_end(write.tick) ||
+                cycle + M_TICK_MARGIN >= model.tick_start(write.tick + 1)) begin
+    fail($sformatf("timeout write of class %0d not between the pass of tick %0d and the next advance", index,
+                   write.tick));
+  end
+  timeout_writes[index].push_back(write);
+endtask
+
+// ticks in which the entry may expire, up to the horizon. A write between a pass and the next
+// advance holds from the next pass. A write during a pass holds for the rows examined after
+// it, and the specification promises nothing for the rows examined before it, so either
+// value is accepted there.
+function void expiry_ticks(aged_entry_t entry, longint horizon, ref longint ticks[$]);
+  ticks.delete();
+  for (longint tick = entry.seen + 1; tick <= horizon; tick++) begin
+    int low, high;
+    low = timeout_initial[entry.timeout_class];
+    high = low;
+    foreach (timeout_writes[entry.timeout_class][w]) begin
+      timeout_write_t write;
+      write = timeout_writes[entry.timeout_class][w];
+      if (tick > write.tick || (tick == write.tick && write.in_pass && entry.row >= write.first_new_row)) begin
+        low = write.value;
+        high = write.value;
+      end else if (tick == write.tick && write.in_pass) begin
+        if (write.value < low) low = write.value;
+        if (write.value > high) high = write.value;
+      end
+    end
+    if (tick - entry.seen > low) ticks.push_back(tick);
+    if (tick - entry.seen > high) break;
+  end
+endfunction
+
+// tick of the entry's expiry event, -1 without one
+function longint expiry_of(aged_entry_t entry, output int events);
+  longint tick;
+  tick = -1;
+  events = 0;
+  foreach (expiry_log[i]) begin
+    if (expiry_log[i].key == entry.key) begin
+      tick = expiry_tick[i];
+      events++;
+    end
+  end
+  return tick;
+endfunction
+
+function string ticks_text(const ref longint ticks[$]);
+  string text;
+  if (ticks.size() == 0) return "none";
+  text = $sformatf("%0d", ticks[0]);
+  for (int i = 1; i < ticks.size(); i++) text = {text, $sformatf(" or %0d", ticks[i])};
+  return text;
+endfunction
+
+// a lookup finds the entry exactly while its expiry event has not arrived
+task look_up_aged(int index, longint tick);
+  tb_command command;
+  int events;
+  command = key_command(OPCODE_LOOKUP, aged[index].req);
+  run_command(command);
+  if (model.tick_at(cycle + M_TICK_MARGIN) != tick) return;
+  if ((command.status == STATUS_OK) == (expiry_of(aged[index], events) >= 0)) begin
+    fail($sformatf("lookup in tick %0d of an entry of class %0d (bank %0d row %0d, last seen %0d) answered %s",
+                   tick, aged[index].timeout_class, aged[index].bank, aged[index].row, aged[index].seen,
+                   command.status.name()));
+  end
+endtask
+
+// one entry of each class, bank, last-seen tick and half of the rows that may expire in
+// this tick or the next
+task look_up_due(longint tick);
+  bit groups[string];
+  foreach (aged[i]) begin
+    longint ticks[$];
+    string group;
+    expiry_ticks(aged[i], tick + 1, ticks);
+    if (!(tick inside {ticks}) && !((tick + 1) inside {ticks})) continue;
+    group = $sformatf("%0d %0d %0d %0d", aged[i].timeout_class, aged[i].bank, aged[i].seen, aged[i].row >= ROWS / 2);
+    if (groups.exists(group)) continue;
+    groups[group] = 1'b1;
+    if (cycle + 400 > model.tick_start(tick + 1)) break;
+    look_up_aged(i, tick);
+  end
+endtask
+
+task test_timeout_changes();
+  int classes[11] = '{1, 3, 4, 5, 9, 10, 11, 12, 13, 14, 15};
+  int initial_values[11] = '{3, 2, 1, 6, 2, 1, 4, 5, 4, 65535, 7};
+  cza_ct_req_t batch[$];
+  longint start, horizon;
+  int id, expired, either;
+  aging_sweep = 1'b1;
+  log_expiries = 1'b1;
+  set_control(1'b1, 1'b0, 1'b1, 1'b1);
+  set_tick_period(256 * ROWS);
+  foreach (classes[i]) begin
+    set_timeout(classes[i], initial_values[i]);
+    timeout_initial[classes[i]] = initial_values[i];
+  end
+
+  // four entries of each class in every bank; the classes written during a pass get two in
+  // the first four rows and two in the upper half
+  id = 0;
+  foreach (classes[i]) begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      for (int n = 0; n < 4; n++) begin
+        aged_entry_t entry;
+        if (!(classes[i] inside {12, 13})) entry.req = aged_key(classes[i], bank, 0, ROWS - 1, id);
+        else if (n < 2) entry.req = aged_key(classes[i], bank, 0, 3, id);
+        else entry.req = aged_key(classes[i], bank, ROWS / 2, ROWS - 1, id);
+        entry.key = m_canonical(entry.req);
+        entry.timeout_class = classes[i];
+        class_packets(entry.req, classes[i], batch);
+        aged.push_back(entry);
+      end
+    end
+  end
+  send(batch);
+  drain(0);
+  start = model.tick_at(cycle);
+  foreach (aged[i]) place_aged(i);
+
+  for (longint tick = start + 1; tick <= start + 10; tick++) begin
+    // class 12 falls below the age of its entries and class 13 rises above it
+    if (tick == start + 5) begin
+      wait_until(model.tick_start(tick) + 2);
+      write_timeout(12, 1, 1'b1);
+      write_timeout(13, 6, 1'b1);
+    end
+
+    wait_until(model.pass_end(tick) + 200);
+    case (tick - start)
+      1: begin
+        write_timeout(1, 0);
+        write_timeout(3, 65535);
+        write_timeout(4, 5);
+        write_timeout(5, 3);
+        write_timeout(9, 3);
+      end
+      2: begin
+        // half of classes 12 and 13 seen again, in the first rows and in the upper half
+        batch.delete();
+        foreach (aged[i]) begin
+          if (aged[i].timeout_class inside {12, 13} && i % 2 == 0) batch.push_back(with_flags(aged[i].req, 0, 0, 0, 0, 0));
+        end
+        send(batch);
+        drain(0);
+        foreach (aged[i]) if (aged[i].timeout_class inside {12, 13} && i % 2 == 0) place_aged(i);
+      end
+      3: begin
+        write_timeout(9, 65535);
+        write_timeout(11, 2);
+        write_timeout(14, 2);
+        write_timeout(15, 5);
+      end
+      6: write_timeout(3, 4);
+      default: ;
+    endcase
+    look_up_due(tick);
+  end
+
+  // the entries left at 65,535
+  horizon = start + 10;
+  foreach (aged[i]) begin
+    if (aged[i].timeout_class == 9 && cycle + 400 < model.tick_start(horizon + 1)) look_up_aged(i, horizon);
+  end
+
+  // every expiry in a tick the timeouts in force allow, and none missing up to the horizon
+  expired = 0;
+  either = 0;
+  foreach (aged[i]) begin
+    longint ticks[$];
+    longint tick;
+    int events;
+    expiry_ticks(aged[i], horizon, ticks);
+    tick = expiry_of(aged[i], events);
+    if (ticks.size() > 1) either++;
+    if (events > 1) fail($sformatf("%0d expiry events for one entry of class %0d", events, aged[i].timeout_class));
+    if (tick >= 0) expired++;
+    if (tick < 0 ? ticks.size() > 0 : !(tick inside {ticks})) begin
+      fail($sformatf("entry of class %0d in bank %0d row %0d, last seen in tick %0d, expired in tick %0d, expected %s",
+                     aged[i].timeout_class, aged[i].bank, aged[i].row, aged[i].seen - start, tick < 0 ? -1 : tick - start,
+                     ticks_text(ticks)));
+    end
+  end
+  figure($sformatf("timeout changes: %0d entries of %0d classes, %0d expired by tick %0d, %0d with either of two ticks allowed, rows from %0d examined after the writes during a pass",
+                   aged.size(), $size(classes), expired, horizon - start, either, timeout_writes[13][0].first_new_row));
+  drain();
+  check_counters();
+endtask
+
+// loose pickup toggled while new tcp connections arrive at one request per clock
+
+task write_loose(bit value);
+  forget();
+  model.change_loose('{cycle, 64'h4000_0000_0000_0000}, value);
+  reg_write(REG_CONTROL, {28'h0, model.expire_events, model.create_events, value, 1'b1});
+  model.loose_window.last = cycle;
+  forget();
+endtask
+
+task test_loose_changes();
+  cza_ct_req_t stream[$], opened[$];
+  bit first[$];
+  int write_results[$], write_accepted[$];
+  bit write_value[$];
+  longint results_before, accepted_before;
+  int checked[2];
+  bit value;
+  int id;
+  set_control(1'b1, 1'b0, 1'b1, 1'b1);
+  keep_results = 1'b1;
+  last_result.delete();
+  results_before = results;
+  accepted_before = accepted;
+
+  // first packets of new connections with every flag class, and later packets of earlier ones
+  id = 0;
+  for (int n = 0; n < 2000; n++) begin
+    cza_ct_req_t req;
+    if (opened.size() == 0 || $urandom_range(0, 9) < 6) begin
+      req = connection(id++, 1'($urandom), $urandom_range(0, 7) ? 8'd6 : 8'd17);
+      case ($urandom_range(0, 6))
+        0: req = with_flags(req, 1, 0, 0, 0, 1);
+        1: req = with_flags(req, 1, 1, 0, 0, 1);
+        2: req = with_flags(req, 0, 1, 0, 0, 1);
+        3: req = with_flags(req, 0, 1, 1, 0, 1);
+        4: req = with_flags(req, 0, 0, 1, 0, 1);
+        5: req = with_flags(req, 0, 1, 0, 1, 1);
+        default: req = with_flags(req, 0, 0, 0, 0, 1);
+      endcase
+      req.commit = $urandom_range(0, 9) != 0;
+      opened.push_back(req);
+      first.push_back(1'b1);
+    end else begin
+      req = opened[$urandom_range(0, opened.size() - 1)];
+      if ($urandom_range(0, 1)) req = flip(req);
+      req.flags = cza_ct_flags_t'($urandom_range(0, 15));
+      req.commit = 1'($urandom);
+      first.push_back(1'b0);
+    end
+    stream.push_back(req);
+  end
+
+  // every fourth write keeps the value
+  value = 1'b0;
+  fork
+    foreach (stream[n]) begin
+      send_queue.push_back(stream[n]);
+      if (send_queue.size() > 8) @(negedge vif.clk);
+    end
+    for (int w = 0; w < 12; w++) begin
+      wait_cycles($urandom_range(60, 150));
+      if (w % 4 != 3) value = !value;
+      write_results.push_back(int'(results - results_before));
+      write_loose(value);
+      write_accepted.push_back(int'(accepted - accepted_before));
+      write_value.push_back(value);
+    end
+  join
+  drain();
+  if (last_result.size() != stream.size()) fail($sformatf("%0d results for %0d requests", last_result.size(), stream.size()));
+
+  // first packets accepted after a write's response and taken before the next write
+  checked = '{0, 0};
+  for (int w = -1; w < write_value.size() && last_result.size() == stream.size(); w++) begin
+    int begin_request, end_request, state;
+    bit loose;
+    begin_request = (w < 0) ? 0 : write_accepted[w];
+    end_request = (w + 1 < write_value.size()) ? write_results[w + 1] : stream.size();
+    loose = (w < 0) ? 1'b0 : write_value[w];
+    for (int n = begin_request; n < end_request; n++) begin
+      m_class_e flag_class;
+      if (!first[n] || !stream[n].commit || stream[n].protocol != 8'd6) continue;
+      flag_class = m_flag_class(stream[n].flags);
+      state = 0;
+      if (flag_class == M_SYN) state = 1;
+      else if (loose && flag_class inside {M_ACK, M_SYN_ACK, M_FIN}) state = 4;
+      if (state == 0 ? last_result[n].status != RESULT_MISS :
+          last_result[n].status != RESULT_CREATED || int'(last_result[n].state) != state) begin
+        fail($sformatf("new connection with flag class %s after loose pickup was written %0d: seen %s",
+                       flag_class.name(), loose, result_text(last_result[n])));
+      end
+      if (flag_class inside {M_ACK, M_SYN_ACK, M_FIN}) checked[loose]++;
+    end
+  end
+  figure($sformatf("loose pickup written %0d times under traffic: %0d ACK, SYN-ACK and FIN openings checked with it on, %0d with it off",
+                   write_value.size(), checked[1], checked[0]));
+  if (checked[0] < 20 || checked[1] < 20) fail("too few openings checked after the writes");
+
+  for (int n = 0; n < 8; n++) run_command(key_command(OPCODE_LOOKUP, opened[$urandom_range(0, opened.size() - 1)]));
+  check_counters();
+endtask
