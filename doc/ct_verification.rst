@@ -1068,11 +1068,11 @@ corner at 575 MHz before placement.
      - size
    * - ``cza_ct_bank``
      - +34.4 ps, total 0
-     - 219,117 cells, 12 macros (fakeram7_256x256), 58,619.5 um2
+     - 220,266 cells, 12 macros (fakeram7_256x256), 58,768.6 um2
    * - ``cza_ct_top``
-     - misses 575 MHz by 397.3 ps, total -8,601,448.9 ps
-     - 2,156,545 cells, 102 macros (96 fakeram7_256x256, 6 fakeregfile_128x64),
-       528,868.8 um2
+     - misses 575 MHz by 380.4 ps, total -8,147,090.8 ps
+     - 2,156,936 cells, 102 macros (96 fakeram7_256x256, 6 fakeregfile_128x64),
+       528,937.0 um2
    * - ``cza_ct_event_fifo``
      - +984.1 ps
      - 5,497 cells, 6 macros (fakeregfile_128x64)
@@ -1087,12 +1087,12 @@ corner at 575 MHz before placement.
      - alone, on a port-to-port path (below)
 
 ``cza_ct_top`` misses 575 MHz before placement. The five worst paths, the only ones
-reported, start at bit 93 of the timeout registers, whose inverter (``INVx1``) in the
-control registers drives 183 loads in the eight banks with 98.3 fF, so it takes 647.5 ps and
-leaves a 1,389 ps slew. They end in bank 7's event queue, through the relocation's expiry
-test. Inside one bank the same logic starts at a port with the 350 ps input delay and an
-ideal driver, so the bank run meets. The fanout is not repaired in the RTL, and the other
-failing endpoints behind the total were not listed.
+reported, start at bit 93 of bank 4's copy of the timeout registers. Every bank registers its
+own copy, but synthesis flattens the bank into the top and merges the eight identical copies
+into one flop, whose inverter (``INVx1``) drives 182 loads in the eight banks with 97.9 fF,
+so it takes 640.2 ps and leaves a 1,383 ps slew. The paths end in bank 7's event queue,
+through the relocation's expiry test. Keeping the copies apart in synthesis has not been
+tried, and the other failing endpoints behind the total were not listed.
 
 The bank's worst path runs from the tick input through the relocation's expiry test into
 the event queue. Five paths of the bank are reported by name in
@@ -1109,7 +1109,7 @@ slack in the bank run:
    * - path
      - slack (ps)
    * - relocation start to issue and on to the way RAM enables
-     - +612.3
+     - +612.4
    * - relocation start to issue and on to the queue pop
      - +542.8
    * - issue stage, from its packet input to the RAM enables
@@ -1143,7 +1143,7 @@ Unit layouts
 The units are laid out with the lookup engine's flow, ``syn/config.mk`` and
 ``syn/constraints.sdc`` (``make pnr DESIGN_NAME=<unit>``), so they share the limits on clock
 skew and on the release of ``rst_ni`` given in *Verification*, *Unit layouts*. The bank
-engine (219,117 cells in ``make synth DESIGN_NAME=cza_ct_bank``) is a wrapper of pieces, each a
+engine (220,266 cells in ``make synth DESIGN_NAME=cza_ct_bank``) is a wrapper of pieces, each a
 module that can be laid out alone: the read and compare stage
 with the twelve way RAM macros (``cza_ct_bank_read``), the row forwarding of one way
 (``cza_ct_bank_forward``, one instance per way), the pipeline registers

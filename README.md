@@ -173,8 +173,8 @@ unless noted.
 | lint (Verilator -Wall, slang), shipped build and four ranges | clean | clean | `make lint` |
 | elaboration | no latch, loop, undriven or multiply driven net | none | `make elab` |
 | Murphi model of the bank pipeline, seven geometries with the three-step relocation | no error | no error, largest 1,014,313 states | `make model` |
-| `cza_ct_bank`, ASAP7, 575 MHz, slow corner, before placement | no negative slack | worst slack +34.4 ps, total 0; 219,117 cells, 12 macros (fakeram7_256x256), 58,619.5 um2 | `make synth DESIGN_NAME=cza_ct_bank` |
-| `cza_ct_top`, same | no negative slack | worst slack -397.3 ps, total -8,601,449 ps; 2,156,545 cells, 102 macros, 528,869 um2 | `make synth DESIGN_NAME=cza_ct_top` |
+| `cza_ct_bank`, ASAP7, 575 MHz, slow corner, before placement | no negative slack | worst slack +34.4 ps, total 0; 220,266 cells, 12 macros (fakeram7_256x256), 58,768.6 um2 | `make synth DESIGN_NAME=cza_ct_bank` |
+| `cza_ct_top`, same | no negative slack | worst slack -380.4 ps, total -8,147,091 ps; 2,156,936 cells, 102 macros, 528,937 um2 | `make synth DESIGN_NAME=cza_ct_top` |
 | unit layouts at 575 MHz, WC and BC | routed, no DRC violation, no negative setup or hold slack | 15 units and pieces met, most units not laid out | `make pnr DESIGN_NAME=<unit>` |
 | netlist of 2 banks, 64 rows, an event FIFO of 16, `established` against the model | pass | not passed on the current design (pass, 0.998 results/clock, 25 cycles, on the netlist of an earlier commit) | `make ct-gate-sim` |
 | the same build's netlist from X through reset, in Icarus | every control output known and quiet until the walk ends | not run on the current design's netlist (passed on an earlier netlist of 640,052 cells, known and quiet in all 1,000 cycles, payloads known whenever valid, ready 68 cycles after reset) | `make ct-gate-reset` |
@@ -193,7 +193,7 @@ of the netlist checks are in *Connection-tracking flow table verification*, *Sig
 - The specification's result latency bound (755 cycles at the proof size, 2,055 while a command runs) is not proved, because the proved lemmas with two argued steps and an argued bank harness give only 4,592 cycles. `latency_bound_a` checks it in every simulation.
 - The miter proofs of M05 and M18 fold the logic that both designs share, so each register without reset takes one power-up value on both sides and the proofs depend on signal names (M05 also assumes `far_load_o` and runs at bank index 0 only).
 - Neither netlist check has passed on the current design's 624,895-cell netlist. `make ct-gate-reset` has not been run on it, and the Verilator build of the traffic test (`make ct-gate-sim`) was stopped at 15.5 GB and needs the machine to itself or a smaller netlist.
-- `cza_ct_top` misses 575 MHz by 397.3 ps before placement (`make synth DESIGN_NAME=cza_ct_top`), because on its worst paths a bit of the timeout registers reaches the eight banks through one unbuffered inverter with 183 loads, which alone takes 647.5 ps. The fanout is not repaired in the RTL.
+- `cza_ct_top` misses 575 MHz by 380.4 ps before placement (`make synth DESIGN_NAME=cza_ct_top`), the better of two attempts. Each bank registers its own copy of the timeout registers, but synthesis flattens the bank into the top and merges the eight identical copies into one flop, whose inverter then drives 182 loads in all eight banks and alone takes 640.2 ps. Keeping the copies apart in synthesis has not been tried.
 - An insert command that relocates exceeds the maintenance slot's limit of two RAM cycles, because it runs its whole relocation, up to seven more RAM cycles, inside its slot.
 - A single flow whose key is hit by a command in every maintenance slot runs at 0.895 results per clock in the bank unit bench (`throughput` at 64 rows), below 31/32, because each command breaks the flow's same-key chain (0.992 results/clock with a command every 256 cycles in `line_rate_aging` at 4 banks and 64 rows).
 - At the proof size (an event FIFO of 4 entries) the event port carries at most 0.8 events per cycle, because the admission limit counts the five-stage event path. From 5 entries on it carries one per cycle.
