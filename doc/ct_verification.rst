@@ -1042,7 +1042,7 @@ verification document of the lookup engine, *Sign-off*.
 Coverage and proofs
 -------------------
 
-The tests reach 100 % of the 1,570 lines and 625 branches of ``rtl/ct/``, with the
+The tests reach 100 % of the 1,577 lines and 627 branches of ``rtl/ct/``, with the
 exclusions and their reasons in ``dv/ct/coverage/exclusions.txt``, and hit 93 of the 93
 cover points above. Four of them are hit only once or twice, each by a single command or
 packet whose outcome does not depend on timing: insert answering FULL, an invalid ACK with

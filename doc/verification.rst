@@ -496,8 +496,8 @@ the entry-compare code for all 16 banks.
 CI must use at most 10,000 CPU seconds and 100 minutes on two cores, and the two blocks aim
 at 7,500 CPU seconds and 75 minutes. The figures below are the ``ci:`` lines of one run of
 ``env -i PATH="$PATH" HOME=<empty folder> taskset -c 0,1 bash .ci/run`` on a clean clone,
-with nothing else on the machine. It passed in 3,256 s, and its stages used 6,403 CPU
-seconds.
+while layouts and syntheses ran on the other six cores, which share the memory and the
+last-level cache. It passed in 3,744 s, and its stages used 7,325 CPU seconds.
 
 .. list-table::
    :header-rows: 1
@@ -508,30 +508,30 @@ seconds.
      - CPU (s)
      - notes
    * - ``make lint``
-     - 68
-     - 67
+     - 75
+     - 69
      - both blocks, shipped builds and ranges
    * - ``make elab``
-     - 79
-     - 78
+     - 83
+     - 88
      - beside lint
    * - ``make formal``
-     - 796
-     - 1,575
-     - every task passed; lookup 1,054 CPU s (``bloom`` 730), flow table 521
+     - 940
+     - 1,872
+     - every task passed; lookup 1,267 CPU s, flow table 604
    * - ``make test``
-     - 1,447
-     - 2,889
-     - lookup 86 passed and 1 known failure (``worst_latency`` at 8/4/16), flow table 74
-       passed (56 top-level lines and 18 bank unit-bench lines); builds 853 and 873 CPU s,
-       simulation 497 and 644
+     - 1,590
+     - 3,151
+     - lookup 86 passed and 1 known failure (``worst_latency`` at 8/4/16), flow table 76
+       passed (58 top-level lines and 18 bank unit-bench lines); builds 898 and 933 CPU s,
+       simulation 540 and 754
    * - ``make coverage``
-     - 3
-     - 3
+     - 4
+     - 4
      - both blocks passed
    * - ``make mutants``
-     - 931
-     - 1,791
+     - 1,127
+     - 2,140
      - lookup 28 killed and 2 waived, flow table 26 killed and 4 proved
 
 Coverage

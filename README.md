@@ -165,8 +165,8 @@ unless noted.
 | aging, 120 idle entries in six classes | expiry after the timeout and within two ticks of it | every entry expired with its event, 0.342 to 0.996 tick periods after its timeout, at the shipped build and its minimum tick period, and at 4 banks and 64 rows | `make test` (`aging`) |
 | mass expiry, event port ready | no event lost | 1,433 of 1,433 | `make test` (`mass_expiry`) |
 | worst-case result latency, result port ready | within the specification's bound (2,846 cycles at the shipped build, 7,229 while a command runs) | never exceeded in any test, 927 cycles while a command runs and 518 without one in `worst_latency` | `make test` (`worst_latency`, and the bound assertion in every run) |
-| tests | all pass | 56 top-level lines and 18 unit-bench lines pass | `make test` |
-| RTL line and branch coverage of `rtl/ct/` | at least 90% each | 100% of 1,570 lines and 625 branches | `make coverage` |
+| tests | all pass | 58 top-level lines and 18 unit-bench lines pass | `make test` |
+| RTL line and branch coverage of `rtl/ct/` | at least 90% each | 100% of 1,577 lines and 627 branches | `make coverage` |
 | cover points of *Connection-tracking flow table verification*, *Cover points* | every point hit | 93 of 93 | `make coverage` |
 | proofs at 2 banks, 4 rows and an event FIFO of 4 | proved | five bounded checks at depths 9 to 26, three latency lemmas by k-induction (k=14, 3 and 2), the specification's bound not proved | `make formal` |
 | mutants | every row killed or proved equivalent, at most two waived | 26 killed, 4 proved equivalent, none waived | `make mutants` |
@@ -215,14 +215,15 @@ and the netlist checks (`make gates`, `make ct-gates`) run outside CI. *Verifica
 CI must use at most 10,000 CPU seconds and 100 minutes on two cores, and the two blocks aim
 at 7,500 CPU seconds and 75 minutes, to leave room for a third. The figures below are the
 `ci:` lines of one run of `env -i PATH="$PATH" HOME=<empty folder> taskset -c 0,1 bash .ci/run`
-on a clean clone, with nothing else on the machine. It passed in 3,256 s (54 minutes), and
-its stages used 6,403 CPU seconds.
+on a clean clone, while layouts and syntheses ran on the other six cores, which share the
+memory and the last-level cache. It passed in 3,744 s (62 minutes), and its stages used
+7,325 CPU seconds.
 
 | stage | wall time (s) | CPU time (s) |
 |---|---|---|
-| `make lint` | 68 | 67 |
-| `make elab` (beside lint) | 79 | 78 |
-| `make formal` | 796 | 1,575 |
-| `make test` | 1,447 | 2,889 |
-| `make coverage` | 3 | 3 |
-| `make mutants` | 931 | 1,791 |
+| `make lint` | 75 | 69 |
+| `make elab` (beside lint) | 83 | 88 |
+| `make formal` | 940 | 1,872 |
+| `make test` | 1,590 | 3,151 |
+| `make coverage` | 4 | 4 |
+| `make mutants` | 1,127 | 2,140 |
