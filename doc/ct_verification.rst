@@ -1159,7 +1159,7 @@ one module (``cza_ct_packet_queue``, 14,519 cells and 768 port bits at the shipp
 dispatcher and the event path are built with two banks (``cza_ct_cfg`` in
 ``syn/config.mk``).
 
-All 15 units and pieces below were laid out with the current constraints and met timing at
+All 20 units and pieces below were laid out with the current constraints and met timing at
 both corners.
 
 .. list-table::
@@ -1262,15 +1262,47 @@ both corners.
      - +1,230.8 / +1,312.7
      - +37.4 / +21.6
      - met
+   * - ``cza_ct_control_regs``
+     - control registers, shipped
+     - 3,935
+     - +532.6 / +813.1
+     - +19.2 / +14.8
+     - met
+   * - ``cza_ct_rsp_fifo``
+     - response FIFO, shipped
+     - 13,162
+     - +445.6 / +924.8
+     - +46.7 / +24.4
+     - met
+   * - ``cza_ct_event_fifo``
+     - event FIFO, shipped
+     - 8,123 and 6 macros
+     - +661.5 / +1,058.2
+     - +51.1 / +3.4
+     - met
+   * - ``cza_ct_relocate_search``
+     - piece of the relocation, shipped
+     - 10,837
+     - +8.2 / +542.4
+     - +69.9 / +38.5
+     - met
+   * - ``cza_ct_relocate_far``
+     - piece of the relocation, far rows of one way, shipped
+     - 10,942
+     - +201.2 / +611.1
+     - +79.2 / +40.1
+     - met
 
 Every met run ended with every net routed and no router DRC violation.
 
 Most of the units have no layout yet: the bank's read stage with its way RAMs, its row
-forwarding, update and event units, four of the relocation's five pieces, the keyed hash,
-the in-order resolve, the event path and event FIFO, the command processor, the response
-FIFO, the control registers, the matrix slice, the dispatcher's packet queue and the command
-FIFO. Each is below 40,000 cells at the build that ``syn/config.mk`` gives it. Until they are
-laid out, the block has no complete layout sign-off. The dispatcher (43,648 cells with two
+forwarding, update and event units, the relocation's resident move and levels, the keyed
+hash, the in-order resolve, the event path, the command processor, the matrix slice, the
+dispatcher's packet queue and the command FIFO. Each is below 40,000 cells at the build that
+``syn/config.mk`` gives it. Until they are laid out, the block has no complete layout
+sign-off. The keyed hash (7,227 port bits on a 5 percent core) passed 17 GB in detailed
+routing with other runs beside it, when the out-of-memory killer stopped it, so it needs the
+machine to itself. The dispatcher (43,648 cells with two
 banks) and the command front end are wrappers of such pieces, and the logic that joins them
 has no layout of its own. The command processor's key hash is placed in the top, which
 leaves the processor 7,567 port bits on 15,252 cells (``make synth

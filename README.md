@@ -175,7 +175,7 @@ unless noted.
 | Murphi model of the bank pipeline, seven geometries with the three-step relocation | no error | no error, largest 1,014,313 states | `make model` |
 | `cza_ct_bank`, ASAP7, 575 MHz, slow corner, before placement | no negative slack | worst slack +34.4 ps, total 0; 220,266 cells, 12 macros (fakeram7_256x256), 58,768.6 um2 | `make synth DESIGN_NAME=cza_ct_bank` |
 | `cza_ct_top`, same | no negative slack | worst slack -380.4 ps, total -8,147,091 ps; 2,156,936 cells, 102 macros, 528,937 um2 | `make synth DESIGN_NAME=cza_ct_top` |
-| unit layouts at 575 MHz, WC and BC | routed, no DRC violation, no negative setup or hold slack | 15 units and pieces met, most units not laid out | `make pnr DESIGN_NAME=<unit>` |
+| unit layouts at 575 MHz, WC and BC | routed, no DRC violation, no negative setup or hold slack | 20 units and pieces met, most units not laid out | `make pnr DESIGN_NAME=<unit>` |
 | netlist of 2 banks, 64 rows, an event FIFO of 16, `established` against the model | pass | not passed on the current design (pass, 0.998 results/clock, 25 cycles, on the netlist of an earlier commit) | `make ct-gate-sim` |
 | the same build's netlist from X through reset, in Icarus | every control output known and quiet until the walk ends | not run on the current design's netlist (passed on an earlier netlist of 640,052 cells, known and quiet in all 1,000 cycles, payloads known whenever valid, ready 68 cycles after reset) | `make ct-gate-reset` |
 
