@@ -613,16 +613,11 @@ function cza_ct_req_t aged_key(int timeout_class, int bank, int low, int high, r
   return '0;
 endfunction
 
-function int model_slot(cza_ct_key_t key);
-  foreach (model.slots[i]) if (model.slots[i].entry.valid && model.slots[i].entry.key == key) return i;
-  return -1;
-endfunction
-
 // slot, state and last-seen tick of an entry from the model
 function void place_aged(int position);
   int index, timeout_class;
   timeout_class = aged[position].timeout_class;
-  index = model_slot(aged[position].key);
+  index = slot_of(aged[position].req);
   if (index < 0 || int'(model.slots[index].entry.state) != class_state(timeout_class) ||
       model.slots[index].seen_lo != model.slots[index].seen_hi) begin
     fail($sformatf("entry of class %0d not in state %0d with one last-seen tick", timeout_class,
